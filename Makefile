@@ -1,0 +1,67 @@
+# lehira-dmc build and test entry points
+SHELL := /bin/bash
+JOBS ?= $(shell nproc)
+BUILD := build
+RTLDIR ?= rtl
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_FULL := $(patsubst rtl/%,$(RTLDIR)/%,$(shell grep -v "^#" rtl/lh_top.f))
+RTL_DEFINES_REDUCED := +define+LH_REDUCED
+
+# testbench build: timing, assertions, random initial state
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique -I$(RTLDIR) -Isw -Idv/chk \
+	-CFLAGS "-O1 -I$(CURDIR)/sw -I$(CURDIR)/dv/cmodel"
+
+TESTS :=
+XFAIL_FILE := dv/known_issues.txt
+
+# vtest(name, top, sources, plusargs, extra verilator flags): one self-checking simulation
+# sources name rtl files as $(RTLDIR)/file.v so that mutants can swap the rtl folder
+define vtest
+TESTS += $(1)
+$(BUILD)/$(1)/V$(2): $(3) $(RTLDIR)/lh_defs.vh
+	@mkdir -p $(BUILD)/$(1)
+	@$(VERILATOR) $(VFLAGS) $(5) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3) \
+		> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/V$(2)
+	@scripts/run_test.sh $(1) $(BUILD)/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
+endef
+
+include $(sort $(wildcard dv/mk/*.mk))
+
+.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
+all: lint test elab
+
+test:
+	@rm -f $(BUILD)/results/*
+	@mkdir -p $(BUILD)/results
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)); \
+		scripts/summarize.sh $(BUILD)/results $(XFAIL_FILE) $(TESTS)
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/verilator.vlt $(RTL_FULL) --top-module lh_top
+	$(VERILATOR) --lint-only -Wall -Irtl $(RTL_DEFINES_REDUCED) rtl/lint/verilator.vlt $(RTL_FULL) --top-module lh_top
+
+lint-slang:
+	$(SLANG) -q --std 1364-2005 -Irtl --top lh_top $(RTL_FULL)
+	$(SLANG) -q --std 1364-2005 -Irtl -DLH_REDUCED --top lh_top $(RTL_FULL)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
+	LH_REDUCED=1 $(YOSYS) -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl
+
+model:
+	$(MAKE) -C dv/murphi
+
+mutants:
+	scripts/mutants.sh run
+
+clean:
+	rm -rf $(BUILD)

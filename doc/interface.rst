@@ -1,0 +1,583 @@
+Lehira-DMC interface specification
+==================================
+
+Lehira-DMC is a DDR5 RDIMM channel controller. It serves four AXI4 slave ports
+with 512-bit data and drives two independent 40-bit subchannels through a
+decoded-command PHY interface. The block has one clock (``clk``, 320 MHz) and
+one synchronous active-low reset (``rst_n``). This document gives everything
+that is seen at the ports and registers. It is the reference from which the
+reference model and the tests are written.
+
+The reduced build (define ``LH_REDUCED``) has one subchannel, one rank and 8
+banks per rank (2 bank groups of 4). Every rule below holds for it with those
+sizes. Ports of subchannel 1 are absent in the reduced build.
+
+Sizes
+-----
+
+===============================  ============  ============
+quantity                         full build    reduced
+===============================  ============  ============
+AXI ports                        4             4
+subchannels                      2             1
+ranks per subchannel             2             1
+bank groups per rank             8             2
+banks per bank group             4             4
+rows per bank (maximum)          65,536        65,536
+lines per row                    128           128
+line size                        64 bytes      64 bytes
+capacity (maximum)               64 GiB        4 GiB
+===============================  ============  ============
+
+Ports
+-----
+
+Clock, reset and miscellaneous
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====  =====  ==========================================
+port                dir    width  description
+==================  =====  =====  ==========================================
+``clk``             in     1      controller clock, 320 MHz
+``rst_n``           in     1      synchronous reset, active low
+``cg_test_en``      in     1      forces every clock gate open (scan)
+``temp_rate``       in     2      refresh rate request, asynchronous
+``irq``             out    1      interrupt, level, active high
+==================  =====  =====  ==========================================
+
+``temp_rate`` passes through a two-flop synchronizer. Value 0 keeps the
+programmed refresh intervals, 1 halves them and 2 or 3 divides them by four.
+
+AXI4 slave ports
+~~~~~~~~~~~~~~~~
+
+Each port ``s_axiP_`` (P = 0 to 3) has the full AXI4 signal set below. AxREGION
+and user signals are not present. AxCACHE and AxPROT are accepted and ignored.
+
+=================  =====  =====  =================================
+signal             dir    width  notes
+=================  =====  =====  =================================
+awid, arid         in     8
+awaddr, araddr     in     40     byte address
+awlen, arlen       in     8      1 to 256 beats
+awsize, arsize     in     3      1 to 64 bytes
+awburst, arburst   in     2      FIXED, INCR, WRAP
+awlock, arlock     in     1      treated as a normal access
+awcache, arcache   in     4      ignored
+awprot, arprot     in     3      ignored
+awqos, arqos       in     4      mapped to a class by ``QOS_MAP``
+awvalid, arvalid   in     1
+awready, arready   out    1
+wdata              in     512
+wstrb              in     64
+wlast              in     1
+wvalid             in     1
+wready             out    1
+bid                out    8
+bresp              out    2
+bvalid             out    1
+bready             in     1
+rid                out    8
+rdata              out    512
+rresp              out    2
+rlast              out    1
+rvalid             out    1
+rready             in     1
+=================  =====  =====  =================================
+
+APB4 slave port
+~~~~~~~~~~~~~~~
+
+===============  =====  =====  ============================================
+signal           dir    width  notes
+===============  =====  =====  ============================================
+``s_apb_psel``    in     1
+``s_apb_penable`` in     1
+``s_apb_pwrite``  in     1
+``s_apb_paddr``   in     12     byte address, bits 1:0 ignored
+``s_apb_pwdata``  in     32
+``s_apb_pstrb``   in     4      a write with any strobe clear writes nothing
+``s_apb_pprot``   in     3      ignored
+``s_apb_prdata``  out    32
+``s_apb_pready``  out    1      always high (no wait states)
+``s_apb_pslverr`` out    1      see `Register access errors`_
+===============  =====  =====  ============================================
+
+PHY interface
+~~~~~~~~~~~~~
+
+Each subchannel S (0 and 1) has the ports below.
+
+======================  =====  =====  =========================================
+port                    dir    width  description
+======================  =====  =====  =========================================
+``m_phyS_cmd0``         out    36     row slot command word, DRAM phase 0
+``m_phyS_cmd1``         out    36     column slot command word, DRAM phase 4
+``m_phyS_wdata_valid``  out    1      write burst present
+``m_phyS_wdata``        out    640    write burst, data and check bits
+``m_phyS_rdata_valid``  in     1      read burst present
+``m_phyS_rdata``        in     640    read burst, data and check bits
+``m_phyS_init_done``    in     1      DRAM initialization complete
+======================  =====  =====  =========================================
+
+The command word has the layout below. A word whose opcode is NOP carries no
+command. Fields that a command does not use are zero.
+
+=========  =====  ===========================================================
+bits       field  meaning
+=========  =====  ===========================================================
+3:0        op     opcode (table below)
+6:4        phase  DRAM clock phase in the cycle, 0 for slot 0 and 4 for slot 1
+7          rank   target rank
+10:8       bg     bank group
+12:11      bank   bank within the group (REFsb: the bank index refreshed)
+28:13      row    row (ACT)
+35:29      col    line within the row, column address bits 10:4 (RD, WR)
+=========  =====  ===========================================================
+
+=====  ======  ====  ==========================================================
+code   name    slot  meaning
+=====  ======  ====  ==========================================================
+0      NOP     both  no command
+1      ACT     0     activate row
+2      PRE     0     precharge one bank
+3      PREAB   0     precharge every bank of the rank
+4      REFAB   0     all-bank refresh
+5      REFSB   0     same-bank refresh of bank index ``bank`` in every group
+6      PDE     0     precharge power-down entry
+7      PDX     0     power-down exit
+8      SRE     0     self-refresh entry
+9      SRX     0     self-refresh exit
+10     RD      1     read burst (BL16)
+11     RDA     1     read burst with auto-precharge
+12     WR      1     write burst (BL16)
+13     WRA     1     write burst with auto-precharge
+=====  ======  ====  ==========================================================
+
+Write data for a WR or WRA issued in cycle n is presented on ``m_phyS_wdata``
+with ``m_phyS_wdata_valid`` in cycle n + WL, where WL is ``LAT.WL``. Read data
+for an RD or RDA issued in cycle n is expected on ``m_phyS_rdata`` with
+``m_phyS_rdata_valid`` in cycle n + RL, where RL is ``LAT.RL``. WL must be at
+least 4 and RL at least 2. At most one read burst can be expected per cycle,
+because at most one column command issues per cycle.
+
+Burst layout
+~~~~~~~~~~~~
+
+A 640-bit burst is 16 beats of 40 bits. Beat b occupies bits 40b+39 to 40b, and
+device d (0 to 9) drives bits 4d+3 to 4d of each beat. Devices 0 to 7 hold data
+and devices 8 and 9 hold check symbols.
+
+The burst is eight RS(10,8) codewords over GF(2^8) with primitive polynomial
+x^8 + x^4 + x^3 + x^2 + 1 (0x11D) and generator polynomial (x + 1)(x + α),
+where α = 2. Codeword k (0 to 7) occupies beats 2k and 2k+1. Its symbol from
+device d is the nibble of beat 2k as the low four bits and the nibble of beat
+2k+1 as the high four bits. The symbol of device d is the coefficient of
+x^(9-d), so devices 0 to 7 carry the message (device 0 is the highest power) and
+devices 8 and 9 carry the remainder of m(x)·x^2 modulo g(x).
+
+Byte j of the 64-byte line (AXI byte lane j of a 64-byte aligned beat) is the
+symbol of device j mod 8 in codeword j div 8.
+
+PHY read errors
+~~~~~~~~~~~~~~~
+
+A read burst that arrives in a cycle where none is expected, or that does not
+arrive in the cycle where one is expected, is a PHY read error. On a PHY read
+error the subchannel completes every read that is in flight (issued and not yet
+returned) as uncorrectable, discards every return until RL cycles have passed
+with no read issued, and then resumes. It raises ``IRQ_STATUS.PHY_ERRS`` and
+increments ``PHY_ERRS``. No read waits for data forever, and a late burst is
+never taken as the data of a later read.
+
+Reset
+-----
+
+The block is one clock and reset domain. ``rst_n`` low for one or more cycles
+resets every control register to its reset value and drops every queued
+request without a response. AXI masters must be reset together with the block,
+because no response is given for a transfer in flight at reset. The PHY is
+reset by the same ``rst_n``, and reset implies DRAM reinitialization, so DRAM
+contents are lost. A reset of at least 16 cycles is required (the clock-gate
+rule below).
+
+While ``rst_n`` is low, and afterwards until every subchannel's
+``m_phyS_init_done`` is high and ``CTRL.ENABLE`` is 1, every ready output of the
+AXI ports (AWREADY, WREADY, ARREADY) is low and BVALID and RVALID are low. APB
+accesses are taken from the first cycle after reset. ``m_phyS_cmd0``,
+``m_phyS_cmd1`` are NOP and ``m_phyS_wdata_valid`` is low during reset and until
+init done. No command reaches a DRAM before its initialization is done.
+
+Clearing ``CTRL.ENABLE`` stops every port from accepting a new AR or AW.
+Transactions already accepted complete.
+
+Every clock-gate enable is held high while ``rst_n`` is low, so a reset reaches
+every flop of a gated group. This is why reset must last 16 cycles.
+
+AXI behaviour
+-------------
+
+Bursts and lines
+~~~~~~~~~~~~~~~~
+
+Each burst is split into 64-byte line requests. Beat addresses follow the AXI4
+rules for FIXED, INCR and WRAP. A WRAP burst must have 2, 4, 8 or 16 beats. A
+WRAP burst with another length is treated as INCR, and the start address of a
+WRAP burst is aligned down to the transfer size. A burst that crosses a 4 KiB
+boundary is not checked and continues linearly. Consecutive beats that fall in
+one line share one line request. For a FIXED burst every beat falls in the
+same line, so the whole burst is one line request. The byte lanes of a narrow
+beat are those that AXI4 gives for its address and size.
+
+For writes, the strobes of the beats that share a line are merged, and a later
+beat of the same burst overrides an earlier one byte by byte. A line request
+whose merged strobes are all set is a full write. Any other write line request
+is partial and is completed by read-modify-write. A partial write with no
+strobe set is still a write: it reads the line and writes it back unchanged.
+
+Capacity and DECERR
+~~~~~~~~~~~~~~~~~~~
+
+The capacity in lines is 2^(SC + BG + 2 + 7 + RK + ROWS), where SC is 1 in the
+full build and 0 in the reduced, BG is 3 in the full build and 1 in the reduced,
+RK is ``MAP_CFG.TWO_RANKS`` and ROWS is ``MAP_CFG.ROW_BITS``. A line request
+whose line address (byte address bits 39:6) is not below the capacity is out of
+range. Its read beats get DECERR with zero data, and its write bytes are
+discarded. A write burst with any out-of-range line gets DECERR on B. The
+in-range lines of such a burst are written normally.
+
+Responses
+~~~~~~~~~
+
+===========  ==================================================================
+response     when
+===========  ==================================================================
+OKAY         normal completion, including corrected ECC errors
+SLVERR       read beat whose line is uncorrectable (ECC or PHY read error)
+SLVERR       write burst with a partial line whose merge read was uncorrectable
+DECERR       beat or burst with an out-of-range line (above)
+EXOKAY       never returned
+===========  ==================================================================
+
+For B, DECERR has precedence over SLVERR, which has precedence over OKAY. A read
+beat of an uncorrectable line carries the uncorrected data, which must not be
+used. A partial write whose merge read is uncorrectable is dropped: the line in
+DRAM keeps its old data and check bits, so later reads of it stay uncorrectable.
+
+Ordering and visibility
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below say what a read returns and in which order responses leave a
+port. Where they are silent, the order is free.
+
+1. Read responses of one ID leave the port in AR order. The beats of one burst
+   leave contiguously, and bursts are never interleaved. Read responses of
+   different IDs may leave in any order.
+2. B responses of one port leave in AW order, whatever their IDs.
+3. A full write line is visible when its B is sent, and a partial write line
+   when its B is sent. A read whose AR handshake is at least one cycle after a
+   B handshake, on any port, returns for each byte written by that write burst
+   either the written value or the value of a write to the same byte that is
+   visible later.
+4. Writes to one line take effect in the order in which their line requests
+   are inserted into the subchannel. Line requests of one port are inserted
+   in AW order, so the later AW of one port wins. Between ports the order of
+   writes that are outstanding together is free.
+5. A read and a write to one line that are outstanding together (the read's
+   AR before the write's B) may complete in either order. The read returns,
+   for each byte, either the value before the write or the written value, and
+   the line it returns is the line value at one instant: either all of the
+   write's bytes or none of them.
+6. Reads of one line are issued to the DRAM in the order in which they were
+   inserted into the subchannel, whatever their class. An older read that
+   holds back a younger one of a higher class takes that class. So two reads of
+   one ID to one line never return new data and then older data.
+7. A partial write and its merge read are atomic with respect to other writes
+   to the line: no write to the line issues between the merge read and the
+   partial write, so no byte of another write is lost.
+8. A patrol scrub write-back never overwrites a port write: it is dropped if a
+   port write to the same line issues between the scrub read and the scrub
+   write.
+
+A read of a line that was never written after reset returns unspecified data
+with an unspecified response (DRAM contents after reinitialization are
+undefined, so the check bits may not match).
+
+Exclusive accesses (AxLOCK set) are normal accesses and get OKAY, never EXOKAY.
+
+Quality of service
+~~~~~~~~~~~~~~~~~~
+
+Each request takes a two-bit class from ``QOS_MAP`` indexed by its AxQOS. A
+higher class is preferred when line requests enter a subchannel and when column
+commands are picked. Neither choice starves a lower class: a request that waits
+at the head of its port's queue for ``INS_AGE_CAP`` cycles is inserted next,
+and an entry that waits in a subchannel queue for ``AGE_CAP`` cycles is issued
+ahead of every younger entry.
+
+Each port may hold at most ``PORT_CAP.RD`` entries of a subchannel's read queue
+and ``PORT_CAP.WR`` entries of its write queue. A port with its bit set in
+``THROTTLE.FORCE`` admits at most one line request per ``THROTTLE.INTERVAL``
+cycles.
+
+Address map
+-----------
+
+The line address L is byte address bits 39:6. Its fields are taken from fixed
+positions that depend on the build and on ``MAP_CFG``, from bit 0 upward:
+
+========  ======================  ===============================
+field     full build width        reduced build width
+========  ======================  ===============================
+sub       1                       0
+bg        3                       1
+bank      2                       2
+col       7                       7
+rank      ``MAP_CFG.TWO_RANKS``   0
+row       ``MAP_CFG.ROW_BITS``    ``MAP_CFG.ROW_BITS``
+========  ======================  ===============================
+
+The row is used as it stands. Each bit of sub, rank, bg and bank is its base bit
+XORed with the parity of the row ANDed with that bit's mask from ``MAP_XOR0``
+to ``MAP_XOR3``. The sub-bank is the top two bits of the configured row
+(row bits ROWS-1 and ROWS-2). A field absent in the build or configuration is
+zero in the decoded address.
+
+A map is valid when ``MAP_CFG.ROW_BITS`` is 12 to 16, ``MAP_CFG.TWO_RANKS`` is 0
+in a one-rank build, every mask has no bit at or above ``MAP_CFG.ROW_BITS``,
+and the mask of each field bit that is absent is zero. A valid map is a
+bijection between in-range line addresses and DRAM locations.
+
+Register map
+------------
+
+Registers are 32 bits at word offsets. An access to any offset not listed is
+unmapped. Reserved bits read as zero and ignore writes. Shadowed registers hold
+a value that software writes, and the block uses the active copy, which is
+loaded from the shadow by an apply. Reads of a shadowed register return the
+shadow.
+
+Register access errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+PSLVERR is raised, and the access has no effect, for an access to an unmapped
+offset, a write to a read-only register, and, once ``LOCK`` is set, a write to a
+shadowed register, to ``APPLY`` or to ``LOCK``. Reads never fail at a mapped
+offset.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+=======  ==============  ======  ===========================================
+offset   name            access  fields
+=======  ==============  ======  ===========================================
+0x000    CTRL            RW      0 ENABLE (reset 0)
+0x004    APPLY           WO      0 MAP, 1 TIMING (reads as 0)
+0x008    LOCK            RW      0 LOCK, set only, cleared by reset
+0x00C    STATUS          RO      see below
+0x010    IRQ_STATUS      W1C     see below
+0x014    IRQ_MASK        RW      same bits as IRQ_STATUS, 1 masks (reset all 1)
+0x018    VERSION         RO      0x0001_0000
+0x01C    BUILD           RO      3:0 subchannels, 7:4 ranks, 15:8 banks
+0x020    ECC_CE0         RC      corrected events, subchannel 0
+0x024    ECC_UE0         RC      uncorrectable events, subchannel 0
+0x028    ECC_CE1         RC      corrected events, subchannel 1
+0x02C    ECC_UE1         RC      uncorrectable events, subchannel 1
+0x030    PHY_ERR0        RC      PHY read errors, subchannel 0
+0x034    PHY_ERR1        RC      PHY read errors, subchannel 1
+=======  ==============  ======  ===========================================
+
+RC counters are 32-bit, saturate at all ones, and are cleared by a write of any
+value. The counters of subchannel 1 read as zero in the reduced build.
+
+STATUS:
+
+===  ==================  ===================================================
+bit  name                meaning
+===  ==================  ===================================================
+0    INIT_DONE0          subchannel 0 init done
+1    INIT_DONE1          subchannel 1 init done (1 in the reduced build)
+2    MAP_PENDING         a map apply waits for quiescence
+3    TIMING_PENDING      a timing apply waits for quiescence
+4    MAP_REFUSED         the last map apply was refused (invalid map)
+5    TIMING_REFUSED      the last timing apply was refused
+6    QUIESCENT           no transaction is outstanding in any port or queue
+7    READY               the ports accept requests
+===  ==================  ===================================================
+
+IRQ_STATUS (``irq`` is high while any unmasked bit is set):
+
+===  ==============  =========================================================
+bit  name            set by
+===  ==============  =========================================================
+0    ECC_CE          a corrected ECC event
+1    ECC_UE          an uncorrectable ECC event
+2    PHY_ERR0        a PHY read error on subchannel 0
+3    PHY_ERR1        a PHY read error on subchannel 1
+4    APPLY_REFUSED   a refused apply
+===  ==============  =========================================================
+
+Apply
+~~~~~
+
+A write of 1 to ``APPLY.MAP`` or ``APPLY.TIMING`` requests an apply of that
+group and sets its pending bit. While any apply is pending, the ports accept no
+new AR or AW. The apply takes place in the first cycle in which the block is
+quiescent, and then the pending bit clears and the ports accept requests again.
+An invalid map is refused at that point: the active map stays, ``MAP_REFUSED``
+and ``IRQ_STATUS.APPLY_REFUSED`` are set. A valid apply clears its refused bit.
+Timing values are checked as follows: every ``T_`` value and RL must be at least
+1, WL at least 4 and RL at least 2, ``T_REFI`` and ``T_REFI2`` at least 64. A
+write to a shadow while its apply is pending changes the shadow and is taken
+by that apply.
+
+Address map (shadowed, group MAP)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ========  ==========================================  ================
+offset   name      fields                                      reset
+=======  ========  ==========================================  ================
+0x040    MAP_CFG   4:0 ROW_BITS, 8 TWO_RANKS                   16, 1 (reduced 0)
+0x044    MAP_XOR0  15:0 SUB mask, 31:16 RANK mask              0
+0x048    MAP_XOR1  15:0 BG0 mask, 31:16 BG1 mask               0
+0x04C    MAP_XOR2  15:0 BG2 mask, 31:16 BANK0 mask             0
+0x050    MAP_XOR3  15:0 BANK1 mask                             0
+=======  ========  ==========================================  ================
+
+Timing (shadowed, group TIMING)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every timing value is a count of controller cycles. A constraint of value N
+between a first command in cycle a and a second command in cycle b is met when
+b - a is at least N. The reset values are the test configuration of
+`Test configuration`_.
+
+=======  ==========  ======  =================================================  =====
+offset   name        width   constraint                                        reset
+=======  ==========  ======  =================================================  =====
+0x080    T_RCD       8       ACT to RD, RDA, WR, WRA of the bank               5
+0x084    T_RP        8       PRE to ACT of the bank, PREAB to ACT of the rank  6
+0x088    T_RAS       8       ACT to PRE of the bank                            11
+0x08C    T_RC        8       ACT to ACT of the bank                            16
+0x090    T_RRD_S     8       ACT to ACT, same rank, other bank group           1
+0x094    T_RRD_L     8       ACT to ACT, same rank and bank group              2
+0x098    T_CCD_S     8       CAS to CAS of one type, same rank, other group    1
+0x09C    T_CCD_L     8       CAS to CAS of one type, same rank and group       2
+0x0A0    T_FAW       8       first to fifth ACT of a rank                      4
+0x0A4    T_WTR_S     8       WR to RD, same rank, other bank group             7
+0x0A8    T_WTR_L     8       WR to RD, same rank and bank group                10
+0x0AC    T_RTW       8       RD to WR, any rank                                2
+0x0B0    T_RTP       8       RD to PRE of the bank                             3
+0x0B4    T_WR        8       WR to PRE of the bank                             17
+0x0B8    T_RANK      8       CAS to CAS of another rank                        2
+0x0BC    T_RFC1      10      REFAB to ACT or refresh of the rank               95
+0x0C0    T_RFCSB     10      REFSB to ACT of a refreshed bank, and to REFSB    42
+0x0C4    T_REFI      16      refresh interval, normal mode                     1248
+0x0C8    T_REFI2     16      refresh interval, fine-granularity mode           624
+0x0CC    REF_CTRL    -       0 FGR, 1 SB_EN, 7:4 POSTPONE, 11:8 PULLIN          0x443
+0x0D0    LAT         -       5:0 RL, 13:8 WL                                   0x80A
+=======  ==========  ======  =================================================  =====
+
+An auto-precharge (RDA, WRA) precharges the bank as a PRE would in the cycle
+the ``T_RTP`` or ``T_WR`` constraint allows, so the next ACT to the bank needs
+``T_RTP + T_RP`` cycles after an RDA and ``T_WR + T_RP`` after a WRA, and
+``T_RC`` after the previous ACT.
+
+A REFAB needs every bank of its rank precharged for ``T_RP``. A REFSB needs the
+banks of its index in every bank group precharged for ``T_RP``.
+
+Refresh is described in `Refresh`_.
+
+Scheduler, page policy and quality of service (direct)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers take effect at once and are not locked.
+
+=======  ============  ==================================================  ===========
+offset   name          fields                                              reset
+=======  ============  ==================================================  ===========
+0x100    SCHED_WM      5:0 HIGH, 13:8 LOW write-queue watermarks           24, 8
+0x104    AGE_CAP       15:0 scheduler age cap in cycles                    256
+0x108    INS_AGE_CAP   15:0 insertion age cap in cycles                    128
+0x10C    RANK_RUN      7:0 column commands before a rank switch            16
+0x110    PORT_CAP      6:0 RD entries, 13:8 WR entries per port            32, 16
+0x114    PAGE          1:0 POLICY, 31:16 IDLE_CLOSE cycles                 0, 64
+0x118    QOS_MAP       2 bits per AxQOS value, value q at bits 2q+1:2q     0xFFAA5500
+0x11C    THROTTLE      15:0 INTERVAL, 19:16 FORCE (one bit per port)       16, 0
+=======  ============  ==================================================  ===========
+
+PAGE.POLICY is 0 for adaptive, 1 for open page and 2 for closed page (every CAS
+with auto-precharge). Value 3 behaves as 0.
+
+Refresh
+-------
+
+Each rank of each subchannel owes one refresh per interval. The interval is
+``T_REFI`` in normal mode and ``T_REFI2`` in fine-granularity mode
+(``REF_CTRL.FGR``), divided by the rate that ``temp_rate`` selects. In normal
+mode each refresh is a REFAB. In fine-granularity mode with ``REF_CTRL.SB_EN``
+set, each refresh is a set of four REFSB, one for each bank index, issued in
+index order 0 to 3, and otherwise a REFAB. REFSB is never issued in normal
+mode.
+
+Let D(t) be the number of intervals that have ended by cycle t since init done,
+and R(t) the refreshes issued (a complete set of four REFSB counts as one). A
+rank must always have D(t) - R(t) at most ``REF_CTRL.POSTPONE`` and R(t) - D(t)
+at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
+normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
+its postponement bound blocks ACT to its target banks until it issues.
+
+Nominal refresh mode and ``SB_EN`` are chosen in the test configuration so that
+the sequential read target can be met (the reset value of ``REF_CTRL`` selects
+fine granularity with same-bank refresh).
+
+Test configuration
+------------------
+
+The test configuration is DDR5 at 5,120 MT/s (nCK = 0.390625 ns, eight nCK per
+controller cycle) with 16 Gb x4 devices. The register reset values above are
+computed from it by the rounding rule that follows.
+
+A command in slot 0 of cycle n is at nCK 8n and a command in slot 1 at nCK
+8n + 4. A constraint of T nCK from a first command at phase p1 to a second at
+phase p2 needs a cycle distance of ceil((T + p1 - p2) / 8):
+
+=====================  =======================  ===================
+first command slot     second command slot      cycles
+=====================  =======================  ===================
+row (phase 0)          row (phase 0)            ceil(T / 8)
+row (phase 0)          column (phase 4)         ceil((T - 4) / 8)
+column (phase 4)       row (phase 0)            ceil((T + 4) / 8)
+column (phase 4)       column (phase 4)         ceil(T / 8)
+=====================  =======================  ===================
+
+For example RD to PRE loses four nCK, so tRTP of 20 nCK takes 3 cycles.
+
+===========  =====================================  ========  ======
+parameter    DRAM value                             nCK       cycles
+===========  =====================================  ========  ======
+tRCD         16 ns                                  41        5
+tRP          16 ns                                  41        6
+tRAS         32 ns                                  82        11
+tRC          48 ns                                  123       16
+tRRD_S       8 nCK                                  8         1
+tRRD_L       max(8 nCK, 5 ns)                       13        2
+tCCD_S       8 nCK                                  8         1
+tCCD_L       max(8 nCK, 5 ns)                       13        2
+tFAW         32 nCK                                 32        4
+WR to RD S   CWL + 8 + max(4 nCK, 2.5 ns)           55        7
+WR to RD L   CWL + 8 + max(16 nCK, 10 ns)           74        10
+RD to WR     CL + 8 + 2 - CWL                       12        2
+tRTP         max(12 nCK, 7.5 ns)                    20        3
+WR to PRE    CWL + 8 + tWR (30 ns)                  125       17
+rank switch  8 + 2                                  10        2
+tRFC1        295 ns                                 756       95
+tRFCsb       130 ns                                 333       42
+tREFI        3.9 us                                 9984      1248
+tREFI2       1.95 us                                4992      624
+===========  =====================================  ========  ======
+
+CL is 42 nCK and CWL is 40 nCK. The device model in the testbench checks each
+constraint in nCK from the phase tags, so a wrongly rounded register is seen as
+a violation. Tests shorten ``T_REFI`` and ``T_REFI2`` where they need many
+intervals in a short run.

@@ -1,0 +1,96 @@
+#ifndef LH_REGS_H
+#define LH_REGS_H
+
+/* lehira-dmc register map, byte offsets from the apb base */
+
+#define LH_REG_CTRL 0x000u
+#define LH_REG_APPLY 0x004u
+#define LH_REG_LOCK 0x008u
+#define LH_REG_STATUS 0x00Cu
+#define LH_REG_IRQ_STATUS 0x010u
+#define LH_REG_IRQ_MASK 0x014u
+#define LH_REG_VERSION 0x018u
+#define LH_REG_BUILD 0x01Cu
+#define LH_REG_ECC_CE0 0x020u
+#define LH_REG_ECC_UE0 0x024u
+#define LH_REG_ECC_CE1 0x028u
+#define LH_REG_ECC_UE1 0x02Cu
+#define LH_REG_PHY_ERR0 0x030u
+#define LH_REG_PHY_ERR1 0x034u
+
+#define LH_REG_MAP_CFG 0x040u
+#define LH_REG_MAP_XOR0 0x044u
+#define LH_REG_MAP_XOR1 0x048u
+#define LH_REG_MAP_XOR2 0x04Cu
+#define LH_REG_MAP_XOR3 0x050u
+
+#define LH_REG_T_RCD 0x080u
+#define LH_REG_T_RP 0x084u
+#define LH_REG_T_RAS 0x088u
+#define LH_REG_T_RC 0x08Cu
+#define LH_REG_T_RRD_S 0x090u
+#define LH_REG_T_RRD_L 0x094u
+#define LH_REG_T_CCD_S 0x098u
+#define LH_REG_T_CCD_L 0x09Cu
+#define LH_REG_T_FAW 0x0A0u
+#define LH_REG_T_WTR_S 0x0A4u
+#define LH_REG_T_WTR_L 0x0A8u
+#define LH_REG_T_RTW 0x0ACu
+#define LH_REG_T_RTP 0x0B0u
+#define LH_REG_T_WR 0x0B4u
+#define LH_REG_T_RANK 0x0B8u
+#define LH_REG_T_RFC1 0x0BCu
+#define LH_REG_T_RFCSB 0x0C0u
+#define LH_REG_T_REFI 0x0C4u
+#define LH_REG_T_REFI2 0x0C8u
+#define LH_REG_REF_CTRL 0x0CCu
+#define LH_REG_LAT 0x0D0u
+
+#define LH_REG_SCHED_WM 0x100u
+#define LH_REG_AGE_CAP 0x104u
+#define LH_REG_INS_AGE_CAP 0x108u
+#define LH_REG_RANK_RUN 0x10Cu
+#define LH_REG_PORT_CAP 0x110u
+#define LH_REG_PAGE 0x114u
+#define LH_REG_QOS_MAP 0x118u
+#define LH_REG_THROTTLE 0x11Cu
+
+/* field helpers */
+#define LH_CTRL_ENABLE (1u << 0)
+#define LH_APPLY_MAP (1u << 0)
+#define LH_APPLY_TIMING (1u << 1)
+#define LH_LOCK_LOCK (1u << 0)
+
+#define LH_STATUS_INIT_DONE0 (1u << 0)
+#define LH_STATUS_INIT_DONE1 (1u << 1)
+#define LH_STATUS_MAP_PENDING (1u << 2)
+#define LH_STATUS_TIMING_PENDING (1u << 3)
+#define LH_STATUS_MAP_REFUSED (1u << 4)
+#define LH_STATUS_TIMING_REFUSED (1u << 5)
+#define LH_STATUS_QUIESCENT (1u << 6)
+#define LH_STATUS_READY (1u << 7)
+
+#define LH_IRQ_ECC_CE (1u << 0)
+#define LH_IRQ_ECC_UE (1u << 1)
+#define LH_IRQ_PHY_ERR0 (1u << 2)
+#define LH_IRQ_PHY_ERR1 (1u << 3)
+#define LH_IRQ_APPLY_REFUSED (1u << 4)
+#define LH_IRQ_ALL 0x1Fu
+
+#define LH_MAP_CFG_ROW_BITS(v) ((v) & 0x1Fu)
+#define LH_MAP_CFG_TWO_RANKS (1u << 8)
+
+#define LH_REF_CTRL_FGR (1u << 0)
+#define LH_REF_CTRL_SB_EN (1u << 1)
+#define LH_REF_CTRL_POSTPONE(v) (((v) & 0xFu) << 4)
+#define LH_REF_CTRL_PULLIN(v) (((v) & 0xFu) << 8)
+#define LH_LAT(rl, wl) (((rl) & 0x3Fu) | (((wl) & 0x3Fu) << 8))
+
+#define LH_SCHED_WM(high, low) (((high) & 0x3Fu) | (((low) & 0x3Fu) << 8))
+#define LH_PORT_CAP(rd, wr) (((rd) & 0x7Fu) | (((wr) & 0x3Fu) << 8))
+#define LH_PAGE(policy, idle) (((policy) & 0x3u) | (((idle) & 0xFFFFu) << 16))
+#define LH_THROTTLE(interval, force) (((interval) & 0xFFFFu) | (((force) & 0xFu) << 16))
+
+#define LH_VERSION_VALUE 0x00010000u
+
+#endif
