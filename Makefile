@@ -28,7 +28,7 @@ $(BUILD)/$(1)/V$(2): $(3) $(RTLDIR)/lh_defs.vh
 		> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/V$(2)
-	@scripts/run_test.sh $(1) $(BUILD)/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
+	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
 endef
 
 include $(sort $(wildcard dv/mk/*.mk))

@@ -2,15 +2,15 @@
 # run one simulation, record PASS or FAIL in build/results
 name=$1; shift
 bin=$1; shift
-out=build/$name/run.log
-mkdir -p build/results
+out=${BUILD:-build}/$name/run.log
+mkdir -p ${BUILD:-build}/results
 timeout 900 "$bin" "$@" > "$out" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$out" && ! grep -q "^TEST FAILED" "$out"; then
-  echo PASS > build/results/$name
+  echo PASS > ${BUILD:-build}/results/$name
   echo "PASS $name"
 else
-  echo FAIL > build/results/$name
+  echo FAIL > ${BUILD:-build}/results/$name
   echo "FAIL $name (rc $rc, log $out)"
   tail -15 "$out"
 fi

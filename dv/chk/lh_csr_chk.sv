@@ -1,0 +1,234 @@
+`include "lh_defs.vh"
+
+module lh_csr_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s_apb_psel,
+    input logic                      s_apb_penable,
+    input logic                      s_apb_pwrite,
+    input logic [`LH_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [              31:0] s_apb_pwdata,
+    input logic [               3:0] s_apb_pstrb,
+    input logic [              31:0] s_apb_prdata,
+    input logic                      s_apb_pready,
+    input logic                      s_apb_pslverr,
+    input logic                      quiescent,
+    input logic                      apply_pending,
+    input logic                      irq,
+    input logic [               4:0] irq_status_reg,
+    input logic [               4:0] irq_mask_reg,
+    input logic                      reg_mapped,
+    input logic                      reg_lockable,
+    input logic                      lock_reg,
+    input logic                      map_pending_reg,
+    input logic                      map_apply_reg,
+    input logic                      map_refused_reg,
+    input logic                      timing_pending_reg,
+    input logic                      timing_apply_reg,
+    input logic                      timing_refused_reg,
+    input logic [               4:0] map_row_bits_shadow_reg,
+    input logic                      map_two_ranks_shadow_reg,
+    input logic [             111:0] map_xor_shadow_reg,
+    input logic                      write_counter,
+    input logic [               2:0] count_index,
+    input logic [             191:0] count_value,
+    input logic [               4:0] cfg_map_row_bits,
+    input logic                      cfg_map_two_ranks,
+    input logic [             111:0] cfg_map_xor,
+    input logic [               7:0] cfg_t_rcd,
+    input logic [               7:0] cfg_t_rp,
+    input logic [               7:0] cfg_t_ras,
+    input logic [               7:0] cfg_t_rc,
+    input logic [               7:0] cfg_t_rrd_s,
+    input logic [               7:0] cfg_t_rrd_l,
+    input logic [               7:0] cfg_t_ccd_s,
+    input logic [               7:0] cfg_t_ccd_l,
+    input logic [               7:0] cfg_t_faw,
+    input logic [               7:0] cfg_t_wtr_s,
+    input logic [               7:0] cfg_t_wtr_l,
+    input logic [               7:0] cfg_t_rtw,
+    input logic [               7:0] cfg_t_rtp,
+    input logic [               7:0] cfg_t_wr,
+    input logic [               7:0] cfg_t_rank,
+    input logic [               9:0] cfg_t_rfc1,
+    input logic [               9:0] cfg_t_rfcsb,
+    input logic [              15:0] cfg_t_refi,
+    input logic [              15:0] cfg_t_refi2,
+    input logic                      cfg_ref_fgr,
+    input logic                      cfg_ref_sb_en,
+    input logic [               3:0] cfg_ref_postpone,
+    input logic [               3:0] cfg_ref_pullin,
+    input logic [               5:0] cfg_lat_rl,
+    input logic [               5:0] cfg_lat_wl
+);
+
+  logic         apb_setup;
+  logic         apb_access;
+  logic         active_map_valid;
+  logic [193:0] timing_active;
+  logic [117:0] map_active;
+  logic [117:0] map_shadow;
+  logic [ 86:0] t8_active;
+
+  assign apb_setup = s_apb_psel && !s_apb_penable;
+  assign apb_access = s_apb_psel && s_apb_penable;
+  assign t8_active = {
+    cfg_t_rank,
+    cfg_t_wr,
+    cfg_t_rtp,
+    cfg_t_rtw,
+    cfg_t_wtr_l,
+    cfg_t_wtr_s,
+    cfg_t_faw,
+    cfg_t_ccd_l,
+    cfg_t_ccd_s,
+    cfg_t_rrd_l,
+    cfg_t_rrd_s
+  };
+  assign timing_active = {
+    cfg_lat_wl,
+    cfg_lat_rl,
+    cfg_ref_pullin,
+    cfg_ref_postpone,
+    cfg_ref_sb_en,
+    cfg_ref_fgr,
+    cfg_t_refi2,
+    cfg_t_refi,
+    cfg_t_rfcsb,
+    cfg_t_rfc1,
+    t8_active,
+    cfg_t_rc,
+    cfg_t_ras,
+    cfg_t_rp,
+    cfg_t_rcd
+  };
+  assign map_active = {cfg_map_xor, cfg_map_two_ranks, cfg_map_row_bits};
+  assign map_shadow = {map_xor_shadow_reg, map_two_ranks_shadow_reg, map_row_bits_shadow_reg};
+
+  lh_map_check u_active_check (
+      .cfg_row_bits (cfg_map_row_bits),
+      .cfg_two_ranks(cfg_map_two_ranks),
+      .cfg_xor      (cfg_map_xor),
+      .valid        (active_map_valid)
+  );
+
+  // apb4 master rules
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> apb_access);
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> $stable(
+      {s_apb_paddr, s_apb_pwrite}
+  ) && (!s_apb_pwrite || $stable(
+      {s_apb_pwdata, s_apb_pstrb}
+  )));
+  a_access_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access |=> !s_apb_penable);
+  a_select_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_apb_psel, s_apb_penable}));
+
+  // slave responses
+  a_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready);
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> apb_access);
+  a_unmapped_error :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !reg_mapped |-> s_apb_pslverr);
+  a_read_mapped_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_access && !s_apb_pwrite && reg_mapped |-> !s_apb_pslverr);
+  a_read_known :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !s_apb_pwrite |-> !$isunknown(
+      {s_apb_prdata, s_apb_pslverr}
+  ));
+
+  // lock
+  a_lock_holds :
+  assert property (@(posedge clk) $past(rst_n) && $past(lock_reg) |-> lock_reg);
+  a_locked_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_access && s_apb_pwrite && lock_reg && reg_lockable |-> s_apb_pslverr);
+  a_locked_shadow_stable :
+  assert property (@(posedge clk) $past(rst_n) && rst_n && $past(lock_reg) |-> $stable(map_shadow));
+
+  // apply only after quiescence, and the active map is always valid
+  a_map_apply_quiescent :
+  assert property (@(posedge clk) disable iff (!rst_n) map_apply_reg |-> $past(
+      quiescent
+  ) && $past(
+      map_pending_reg
+  ));
+  a_timing_apply_quiescent :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_apply_reg |-> $past(
+      quiescent
+  ) && $past(
+      timing_pending_reg
+  ));
+  a_map_changes_on_apply :
+  assert property (@(posedge clk) $past(
+      rst_n
+  ) && rst_n && $changed(
+      map_active
+  ) |-> $past(
+      map_apply_reg
+  ));
+  a_timing_changes_on_apply :
+  assert property (@(posedge clk) $past(
+      rst_n
+  ) && rst_n && $changed(
+      timing_active
+  ) |-> $past(
+      timing_apply_reg
+  ));
+  a_active_map_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) active_map_valid);
+  a_pending_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   map_pending_reg || map_apply_reg || timing_pending_reg || timing_apply_reg
+                   |-> apply_pending);
+  a_refused_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      map_refused_reg
+  ) || $rose(
+      timing_refused_reg
+  ) |-> irq_status_reg[4]);
+
+  // interrupt line
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & ~irq_mask_reg));
+
+  // counters step by at most one, saturate and change otherwise only when cleared
+  logic rst_n_prev;
+
+  always_ff @(posedge clk) rst_n_prev <= rst_n;
+
+  for (genvar c = 0; c < 6; c++) begin : g_count
+    logic [31:0] count;
+    logic [31:0] count_prev;
+    logic        clear;
+    logic        clear_prev;
+
+    assign count = count_value[c*32+:32];
+    assign clear = write_counter && count_index == 3'(c);
+
+    // explicit history flops, because $past inside this loop picked up another iteration
+    always_ff @(posedge clk) begin
+      count_prev <= count;
+      clear_prev <= clear;
+    end
+
+    a_saturate :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+                     count_prev == 32'hFFFF_FFFF && !clear_prev |-> count == 32'hFFFF_FFFF);
+    a_step :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+                     !clear_prev |-> count == count_prev || count == count_prev + 32'd1);
+    a_clear :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+                     clear_prev |-> count <= 32'd1);
+  end
+
+endmodule
+
+bind lh_csr lh_csr_chk u_lh_csr_chk (.*);

@@ -1,0 +1,200 @@
+#include <stdio.h>
+#include <string.h>
+#include "lh_regs.h"
+
+/* register kinds, as the testbench treats them */
+#define KIND_RW "rw"
+#define KIND_MAP "map"
+#define KIND_TIMING "timing"
+#define KIND_RO "ro"
+#define KIND_WO "wo"
+#define KIND_W1C "w1c"
+#define KIND_RC "rc"
+#define KIND_LOCK "lock"
+
+#define BUILD_FULL (2u | (2u << 4) | (32u << 8))
+#define BUILD_REDUCED (1u | (1u << 4) | (8u << 8))
+
+typedef struct {
+  const char *name;
+  unsigned offset;
+  const char *kind;
+  unsigned reset_full;
+  unsigned reset_reduced;
+  unsigned mask;
+} lh_csr_reg_t;
+
+/* reset values and writable bits from the register map */
+static const lh_csr_reg_t regs[] = {
+  {"CTRL", LH_REG_CTRL, KIND_RW, 0, 0, LH_CTRL_ENABLE},
+  {"APPLY", LH_REG_APPLY, KIND_WO, 0, 0, LH_APPLY_MAP | LH_APPLY_TIMING},
+  {"LOCK", LH_REG_LOCK, KIND_LOCK, 0, 0, LH_LOCK_LOCK},
+  {"STATUS", LH_REG_STATUS, KIND_RO, 0, LH_STATUS_INIT_DONE1, 0},
+  {"IRQ_STATUS", LH_REG_IRQ_STATUS, KIND_W1C, 0, 0, LH_IRQ_ALL},
+  {"IRQ_MASK", LH_REG_IRQ_MASK, KIND_RW, LH_IRQ_ALL, LH_IRQ_ALL, LH_IRQ_ALL},
+  {"VERSION", LH_REG_VERSION, KIND_RO, LH_VERSION_VALUE, LH_VERSION_VALUE, 0},
+  {"BUILD", LH_REG_BUILD, KIND_RO, BUILD_FULL, BUILD_REDUCED, 0},
+  {"ECC_CE0", LH_REG_ECC_CE0, KIND_RC, 0, 0, 0},
+  {"ECC_UE0", LH_REG_ECC_UE0, KIND_RC, 0, 0, 0},
+  {"ECC_CE1", LH_REG_ECC_CE1, KIND_RC, 0, 0, 0},
+  {"ECC_UE1", LH_REG_ECC_UE1, KIND_RC, 0, 0, 0},
+  {"PHY_ERR0", LH_REG_PHY_ERR0, KIND_RC, 0, 0, 0},
+  {"PHY_ERR1", LH_REG_PHY_ERR1, KIND_RC, 0, 0, 0},
+
+  {"MAP_CFG", LH_REG_MAP_CFG, KIND_MAP, LH_MAP_CFG_ROW_BITS(16) | LH_MAP_CFG_TWO_RANKS,
+   LH_MAP_CFG_ROW_BITS(16), LH_MAP_CFG_ROW_BITS(0x1F) | LH_MAP_CFG_TWO_RANKS},
+  {"MAP_XOR0", LH_REG_MAP_XOR0, KIND_MAP, 0, 0, 0xFFFFFFFFu},
+  {"MAP_XOR1", LH_REG_MAP_XOR1, KIND_MAP, 0, 0, 0xFFFFFFFFu},
+  {"MAP_XOR2", LH_REG_MAP_XOR2, KIND_MAP, 0, 0, 0xFFFFFFFFu},
+  {"MAP_XOR3", LH_REG_MAP_XOR3, KIND_MAP, 0, 0, 0xFFFFu},
+
+  {"T_RCD", LH_REG_T_RCD, KIND_TIMING, 5, 5, 0xFFu},
+  {"T_RP", LH_REG_T_RP, KIND_TIMING, 6, 6, 0xFFu},
+  {"T_RAS", LH_REG_T_RAS, KIND_TIMING, 11, 11, 0xFFu},
+  {"T_RC", LH_REG_T_RC, KIND_TIMING, 16, 16, 0xFFu},
+  {"T_RRD_S", LH_REG_T_RRD_S, KIND_TIMING, 1, 1, 0xFFu},
+  {"T_RRD_L", LH_REG_T_RRD_L, KIND_TIMING, 2, 2, 0xFFu},
+  {"T_CCD_S", LH_REG_T_CCD_S, KIND_TIMING, 1, 1, 0xFFu},
+  {"T_CCD_L", LH_REG_T_CCD_L, KIND_TIMING, 2, 2, 0xFFu},
+  {"T_FAW", LH_REG_T_FAW, KIND_TIMING, 4, 4, 0xFFu},
+  {"T_WTR_S", LH_REG_T_WTR_S, KIND_TIMING, 7, 7, 0xFFu},
+  {"T_WTR_L", LH_REG_T_WTR_L, KIND_TIMING, 10, 10, 0xFFu},
+  {"T_RTW", LH_REG_T_RTW, KIND_TIMING, 2, 2, 0xFFu},
+  {"T_RTP", LH_REG_T_RTP, KIND_TIMING, 3, 3, 0xFFu},
+  {"T_WR", LH_REG_T_WR, KIND_TIMING, 17, 17, 0xFFu},
+  {"T_RANK", LH_REG_T_RANK, KIND_TIMING, 2, 2, 0xFFu},
+  {"T_RFC1", LH_REG_T_RFC1, KIND_TIMING, 95, 95, 0x3FFu},
+  {"T_RFCSB", LH_REG_T_RFCSB, KIND_TIMING, 42, 42, 0x3FFu},
+  {"T_REFI", LH_REG_T_REFI, KIND_TIMING, 1248, 1248, 0xFFFFu},
+  {"T_REFI2", LH_REG_T_REFI2, KIND_TIMING, 624, 624, 0xFFFFu},
+  {"REF_CTRL", LH_REG_REF_CTRL, KIND_TIMING,
+   LH_REF_CTRL_FGR | LH_REF_CTRL_SB_EN | LH_REF_CTRL_POSTPONE(4) | LH_REF_CTRL_PULLIN(4),
+   LH_REF_CTRL_FGR | LH_REF_CTRL_SB_EN | LH_REF_CTRL_POSTPONE(4) | LH_REF_CTRL_PULLIN(4),
+   LH_REF_CTRL_FGR | LH_REF_CTRL_SB_EN | LH_REF_CTRL_POSTPONE(0xF) | LH_REF_CTRL_PULLIN(0xF)},
+  {"LAT", LH_REG_LAT, KIND_TIMING, LH_LAT(10, 8), LH_LAT(10, 8), LH_LAT(0x3F, 0x3F)},
+
+  {"SCHED_WM", LH_REG_SCHED_WM, KIND_RW, LH_SCHED_WM(24, 8), LH_SCHED_WM(24, 8),
+   LH_SCHED_WM(0x3F, 0x3F)},
+  {"AGE_CAP", LH_REG_AGE_CAP, KIND_RW, 256, 256, 0xFFFFu},
+  {"INS_AGE_CAP", LH_REG_INS_AGE_CAP, KIND_RW, 128, 128, 0xFFFFu},
+  {"RANK_RUN", LH_REG_RANK_RUN, KIND_RW, 16, 16, 0xFFu},
+  {"PORT_CAP", LH_REG_PORT_CAP, KIND_RW, LH_PORT_CAP(32, 16), LH_PORT_CAP(32, 16),
+   LH_PORT_CAP(0x7F, 0x3F)},
+  {"PAGE", LH_REG_PAGE, KIND_RW, LH_PAGE(0, 64), LH_PAGE(0, 64), LH_PAGE(3, 0xFFFF)},
+  {"QOS_MAP", LH_REG_QOS_MAP, KIND_RW, 0xFFAA5500u, 0xFFAA5500u, 0xFFFFFFFFu},
+  {"THROTTLE", LH_REG_THROTTLE, KIND_RW, LH_THROTTLE(16, 0), LH_THROTTLE(16, 0),
+   LH_THROTTLE(0xFFFF, 0xF)},
+};
+
+#define REG_COUNT ((int)(sizeof(regs) / sizeof(regs[0])))
+
+/* named field values for the testbench */
+#define FIELD(name) {#name, name}
+static const struct {
+  const char *name;
+  unsigned value;
+} fields[] = {
+  FIELD(LH_CTRL_ENABLE),
+  FIELD(LH_APPLY_MAP),
+  FIELD(LH_APPLY_TIMING),
+  FIELD(LH_LOCK_LOCK),
+  FIELD(LH_STATUS_INIT_DONE0),
+  FIELD(LH_STATUS_INIT_DONE1),
+  FIELD(LH_STATUS_MAP_PENDING),
+  FIELD(LH_STATUS_TIMING_PENDING),
+  FIELD(LH_STATUS_MAP_REFUSED),
+  FIELD(LH_STATUS_TIMING_REFUSED),
+  FIELD(LH_STATUS_QUIESCENT),
+  FIELD(LH_STATUS_READY),
+  FIELD(LH_IRQ_ECC_CE),
+  FIELD(LH_IRQ_ECC_UE),
+  FIELD(LH_IRQ_PHY_ERR0),
+  FIELD(LH_IRQ_PHY_ERR1),
+  FIELD(LH_IRQ_APPLY_REFUSED),
+  FIELD(LH_IRQ_ALL),
+  FIELD(LH_MAP_CFG_TWO_RANKS),
+  FIELD(LH_REF_CTRL_FGR),
+  FIELD(LH_REF_CTRL_SB_EN),
+  FIELD(LH_VERSION_VALUE),
+};
+
+#define FIELD_COUNT ((int)(sizeof(fields) / sizeof(fields[0])))
+
+/* verilator compiles this file as c++, and the dpi names must stay unmangled */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+int lh_csr_reg_count(void)
+{
+  return REG_COUNT;
+}
+
+const char *lh_csr_reg_name(int index)
+{
+  return regs[index].name;
+}
+
+const char *lh_csr_reg_kind(int index)
+{
+  return regs[index].kind;
+}
+
+int lh_csr_reg_offset(int index)
+{
+  return (int)regs[index].offset;
+}
+
+int lh_csr_reg_reset(int index, int reduced)
+{
+  return (int)(reduced ? regs[index].reset_reduced : regs[index].reset_full);
+}
+
+int lh_csr_reg_mask(int index)
+{
+  return (int)regs[index].mask;
+}
+
+/* offset of a register by its name, -1 if there is none */
+int lh_csr_offset(const char *name)
+{
+  int i;
+
+  for (i = 0; i < REG_COUNT; i++)
+    if (strcmp(regs[i].name, name) == 0)
+      return (int)regs[i].offset;
+  fprintf(stderr, "lh_csr_offset: no register %s\n", name);
+  return -1;
+}
+
+/* value of a field macro by its name, -1 if there is none */
+int lh_csr_field(const char *name)
+{
+  int i;
+
+  for (i = 0; i < FIELD_COUNT; i++)
+    if (strcmp(fields[i].name, name) == 0)
+      return (int)fields[i].value;
+  fprintf(stderr, "lh_csr_field: no field %s\n", name);
+  return -1;
+}
+
+int lh_csr_pack_lat(int rl, int wl)
+{
+  return (int)LH_LAT((unsigned)rl, (unsigned)wl);
+}
+
+int lh_csr_pack_ref_ctrl(int fgr, int sb_en, int postpone, int pullin)
+{
+  return (int)((fgr ? LH_REF_CTRL_FGR : 0u) | (sb_en ? LH_REF_CTRL_SB_EN : 0u) |
+               LH_REF_CTRL_POSTPONE((unsigned)postpone) | LH_REF_CTRL_PULLIN((unsigned)pullin));
+}
+
+int lh_csr_pack_map_cfg(int row_bits, int two_ranks)
+{
+  return (int)(LH_MAP_CFG_ROW_BITS((unsigned)row_bits) | (two_ranks ? LH_MAP_CFG_TWO_RANKS : 0u));
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,887 @@
+`include "lh_defs.vh"
+
+module tb_lh_csr;
+
+  import "DPI-C" function int lh_csr_reg_count();
+  import "DPI-C" function string lh_csr_reg_name(input int index);
+  import "DPI-C" function string lh_csr_reg_kind(input int index);
+  import "DPI-C" function int lh_csr_reg_offset(input int index);
+  import "DPI-C" function int lh_csr_reg_reset(input int index, input int reduced);
+  import "DPI-C" function int lh_csr_reg_mask(input int index);
+  import "DPI-C" function int lh_csr_field(input string name);
+  import "DPI-C" function int lh_csr_pack_lat(input int rl, input int wl);
+  import "DPI-C" function int lh_csr_pack_ref_ctrl(
+    input int fgr,
+    input int sb_en,
+    input int postpone,
+    input int pullin
+  );
+  import "DPI-C" function int lh_csr_pack_map_cfg(input int row_bits, input int two_ranks);
+  import "DPI-C" function int lh_map_dpi_valid(
+    input int reduced,
+    input int map_cfg,
+    input int xor0,
+    input int xor1,
+    input int xor2,
+    input int xor3
+  );
+
+`ifdef LH_REDUCED
+  localparam int Reduced = 1;
+`else
+  localparam int Reduced = 0;
+`endif
+  localparam int Sub = `LH_SUBCH;
+  localparam int CycleLimit = 200000;
+  localparam int MaxReports = 12;
+  localparam int RandomAccesses = 600;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic s_apb_psel;
+  logic s_apb_penable;
+  logic s_apb_pwrite;
+  logic [`LH_APB_ADDR_W-1:0] s_apb_paddr;
+  logic [31:0] s_apb_pwdata;
+  logic [3:0] s_apb_pstrb;
+  logic [2:0] s_apb_pprot;
+  logic [31:0] s_apb_prdata;
+  logic s_apb_pready;
+  logic s_apb_pslverr;
+
+  logic [Sub-1:0] init_done;
+  logic quiescent;
+  logic [Sub-1:0] ecc_ce_event;
+  logic [Sub-1:0] ecc_ue_event;
+  logic [Sub-1:0] phy_err_event;
+  logic ctrl_enable;
+  logic apply_pending;
+  logic irq;
+
+  logic [4:0] cfg_map_row_bits;
+  logic cfg_map_two_ranks;
+  logic [111:0] cfg_map_xor;
+  logic [7:0] cfg_t_rcd;
+  logic [7:0] cfg_t_rp;
+  logic [7:0] cfg_t_ras;
+  logic [7:0] cfg_t_rc;
+  logic [7:0] cfg_t_rrd_s;
+  logic [7:0] cfg_t_rrd_l;
+  logic [7:0] cfg_t_ccd_s;
+  logic [7:0] cfg_t_ccd_l;
+  logic [7:0] cfg_t_faw;
+  logic [7:0] cfg_t_wtr_s;
+  logic [7:0] cfg_t_wtr_l;
+  logic [7:0] cfg_t_rtw;
+  logic [7:0] cfg_t_rtp;
+  logic [7:0] cfg_t_wr;
+  logic [7:0] cfg_t_rank;
+  logic [9:0] cfg_t_rfc1;
+  logic [9:0] cfg_t_rfcsb;
+  logic [15:0] cfg_t_refi;
+  logic [15:0] cfg_t_refi2;
+  logic cfg_ref_fgr;
+  logic cfg_ref_sb_en;
+  logic [3:0] cfg_ref_postpone;
+  logic [3:0] cfg_ref_pullin;
+  logic [5:0] cfg_lat_rl;
+  logic [5:0] cfg_lat_wl;
+  logic [5:0] cfg_wm_high;
+  logic [5:0] cfg_wm_low;
+  logic [15:0] cfg_age_cap;
+  logic [15:0] cfg_ins_age_cap;
+  logic [7:0] cfg_rank_run;
+  logic [6:0] cfg_port_cap_rd;
+  logic [5:0] cfg_port_cap_wr;
+  logic [1:0] cfg_page_policy;
+  logic [15:0] cfg_page_idle_close;
+  logic [31:0] cfg_qos_map;
+  logic [15:0] cfg_throttle_interval;
+  logic [3:0] cfg_throttle_force;
+
+  // register table from the c side, keyed by name and by offset
+  int reg_off[string];
+  string reg_kind[int];
+  string reg_name[int];
+  logic [31:0] reg_reset[int];
+  logic [31:0] reg_mask[int];
+  int timing_names[$];
+
+  // expected register contents and active copies
+  logic [31:0] mirror[int];
+  logic [31:0] active[int];
+  logic [31:0] irq_status;
+  logic [31:0] counter[int];
+  logic map_refused;
+  logic timing_refused;
+  logic mirror_pending_map = 1'b0;
+  logic mirror_pending_timing = 1'b0;
+  logic mirror_lock = 1'b0;
+
+  longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
+  int errors = 0;
+  int cycles = 0;
+  int accesses = 0;
+  int applied = 0;
+  int refused = 0;
+
+  always #5 clk = ~clk;
+
+  lh_csr dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_pstrb(s_apb_pstrb),
+    .s_apb_pprot(s_apb_pprot),
+    .s_apb_prdata(s_apb_prdata),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .init_done(init_done),
+    .quiescent(quiescent),
+    .ecc_ce_event(ecc_ce_event),
+    .ecc_ue_event(ecc_ue_event),
+    .phy_err_event(phy_err_event),
+    .ctrl_enable(ctrl_enable),
+    .apply_pending(apply_pending),
+    .irq(irq),
+    .cfg_map_row_bits(cfg_map_row_bits),
+    .cfg_map_two_ranks(cfg_map_two_ranks),
+    .cfg_map_xor(cfg_map_xor),
+    .cfg_t_rcd(cfg_t_rcd),
+    .cfg_t_rp(cfg_t_rp),
+    .cfg_t_ras(cfg_t_ras),
+    .cfg_t_rc(cfg_t_rc),
+    .cfg_t_rrd_s(cfg_t_rrd_s),
+    .cfg_t_rrd_l(cfg_t_rrd_l),
+    .cfg_t_ccd_s(cfg_t_ccd_s),
+    .cfg_t_ccd_l(cfg_t_ccd_l),
+    .cfg_t_faw(cfg_t_faw),
+    .cfg_t_wtr_s(cfg_t_wtr_s),
+    .cfg_t_wtr_l(cfg_t_wtr_l),
+    .cfg_t_rtw(cfg_t_rtw),
+    .cfg_t_rtp(cfg_t_rtp),
+    .cfg_t_wr(cfg_t_wr),
+    .cfg_t_rank(cfg_t_rank),
+    .cfg_t_rfc1(cfg_t_rfc1),
+    .cfg_t_rfcsb(cfg_t_rfcsb),
+    .cfg_t_refi(cfg_t_refi),
+    .cfg_t_refi2(cfg_t_refi2),
+    .cfg_ref_fgr(cfg_ref_fgr),
+    .cfg_ref_sb_en(cfg_ref_sb_en),
+    .cfg_ref_postpone(cfg_ref_postpone),
+    .cfg_ref_pullin(cfg_ref_pullin),
+    .cfg_lat_rl(cfg_lat_rl),
+    .cfg_lat_wl(cfg_lat_wl),
+    .cfg_wm_high(cfg_wm_high),
+    .cfg_wm_low(cfg_wm_low),
+    .cfg_age_cap(cfg_age_cap),
+    .cfg_ins_age_cap(cfg_ins_age_cap),
+    .cfg_rank_run(cfg_rank_run),
+    .cfg_port_cap_rd(cfg_port_cap_rd),
+    .cfg_port_cap_wr(cfg_port_cap_wr),
+    .cfg_page_policy(cfg_page_policy),
+    .cfg_page_idle_close(cfg_page_idle_close),
+    .cfg_qos_map(cfg_qos_map),
+    .cfg_throttle_interval(cfg_throttle_interval),
+    .cfg_throttle_force(cfg_throttle_force)
+  );
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CycleLimit) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic longint unsigned rand64();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    return int'(rand64() % longint'(limit));
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + rand_below(high - low + 1);
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= MaxReports) $display("ERROR cycle %0d: %s", cycles, what);
+  endtask
+
+  function automatic int off(string name);
+    if (!reg_off.exists(name)) $fatal(1, "no register %s in the register table", name);
+    return reg_off[name];
+  endfunction
+
+  function automatic logic [31:0] field(string name);
+    int value = lh_csr_field(name);
+    if (value == -1) $fatal(1, "no field %s in the register header", name);
+    return value;
+  endfunction
+
+  // apb
+
+  // one driver process, so that its code is not copied into every caller
+  logic apb_write;
+  int apb_addr;
+  logic [31:0] apb_wdata;
+  logic [3:0] apb_strb;
+  logic [31:0] apb_rdata;
+  logic apb_err;
+  int apb_requests = 0;
+  int apb_answers = 0;
+
+  task automatic apb(input logic write, input int addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    apb_write = write;
+    apb_addr = addr;
+    apb_wdata = wdata;
+    apb_strb = strb;
+    apb_requests++;
+    wait (apb_answers == apb_requests);
+    rdata = apb_rdata;
+    err = apb_err;
+  endtask
+
+  always @(apb_requests) if (apb_requests != apb_answers) begin
+    repeat (rand_below(4)) @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = apb_write;
+    s_apb_paddr = `LH_APB_ADDR_W'(apb_addr) | `LH_APB_ADDR_W'(rand_below(4));
+    s_apb_pwdata = apb_write ? apb_wdata : 32'(rand64());
+    s_apb_pstrb = apb_write ? apb_strb : 4'd0;
+    s_apb_pprot = 3'(rand_below(8));
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    #4;
+    if (s_apb_pready !== 1'b1) fail("pready low in an access phase");
+    apb_rdata = s_apb_prdata;
+    apb_err = s_apb_pslverr;
+    @(negedge clk);
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'b0;
+    s_apb_paddr = `LH_APB_ADDR_W'(rand64());
+    accesses++;
+    apb_answers = apb_requests;
+  end
+
+  task automatic write_reg(input int addr, input logic [31:0] data, input logic expect_err = 1'b0,
+                           input logic [3:0] strb = 4'hf);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b1, addr, data, strb, rdata, err);
+    if (err !== expect_err)
+      fail($sformatf("write %03h = %h strb %b: pslverr %b, expected %b", addr, data, strb, err,
+                     expect_err));
+  endtask
+
+  task automatic read_reg(input int addr, output logic [31:0] data, input logic expect_err = 1'b0);
+    logic err;
+    apb(1'b0, addr, '0, '0, data, err);
+    if (err !== expect_err)
+      fail($sformatf("read %03h: pslverr %b, expected %b", addr, err, expect_err));
+  endtask
+
+  task automatic check_reg(input int addr, input logic [31:0] expected, input string why = "");
+    logic [31:0] data;
+    read_reg(addr, data);
+    if (data !== expected)
+      fail($sformatf("read %s (%03h) %s: %h, expected %h", reg_name[addr], addr, why, data,
+                     expected));
+  endtask
+
+  // expected values
+
+  function automatic logic all_init_done();
+    return &init_done;
+  endfunction
+
+  function automatic logic [31:0] status_expected();
+    logic [31:0] value = '0;
+    logic pending = mirror_pending_map || mirror_pending_timing;
+    if (init_done[0]) value |= field("LH_STATUS_INIT_DONE0");
+    if (Reduced != 0 || init_done[Sub-1]) value |= field("LH_STATUS_INIT_DONE1");
+    if (mirror_pending_map) value |= field("LH_STATUS_MAP_PENDING");
+    if (mirror_pending_timing) value |= field("LH_STATUS_TIMING_PENDING");
+    if (map_refused) value |= field("LH_STATUS_MAP_REFUSED");
+    if (timing_refused) value |= field("LH_STATUS_TIMING_REFUSED");
+    if (quiescent) value |= field("LH_STATUS_QUIESCENT");
+    if (mirror[off("CTRL")][0] && all_init_done() && !pending) value |= field("LH_STATUS_READY");
+    return value;
+  endfunction
+
+  function automatic logic [31:0] read_expected(int addr);
+    case (reg_kind[addr])
+      "ro": return addr == off("STATUS") ? status_expected() : reg_reset[addr];
+      "wo": return '0;
+      "w1c": return irq_status;
+      "rc": return counter[addr];
+      "lock": return {31'd0, mirror_lock};
+      default: return mirror[addr];
+    endcase
+  endfunction
+
+  function automatic logic timing_valid();
+    logic [31:0] lat = mirror[off("LAT")];
+    foreach (timing_names[i]) begin
+      if ((mirror[timing_names[i]] & reg_mask[timing_names[i]]) == 0) return 1'b0;
+    end
+    if ((mirror[off("T_REFI")] & 32'hffff) < 64) return 1'b0;
+    if ((mirror[off("T_REFI2")] & 32'hffff) < 64) return 1'b0;
+    if (lat[5:0] < 2) return 1'b0;
+    if (lat[13:8] < 4) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic map_valid();
+    return lh_map_dpi_valid(Reduced, int'(mirror[off("MAP_CFG")]), int'(mirror[off("MAP_XOR0")]),
+                            int'(mirror[off("MAP_XOR1")]), int'(mirror[off("MAP_XOR2")]),
+                            int'(mirror[off("MAP_XOR3")])) != 0;
+  endfunction
+
+  function automatic logic [31:0] act(string name);
+    return active[off(name)];
+  endfunction
+
+  // compare every configuration output with the active copies
+  string check_where;
+  logic check_pending_known;
+  int check_requests = 0;
+  int check_answers = 0;
+
+  task automatic check_active(string where, logic pending_known = 1'b1);
+    check_where = where;
+    check_pending_known = pending_known;
+    check_requests++;
+    wait (check_answers == check_requests);
+  endtask
+
+  always @(check_requests) if (check_requests != check_answers) begin
+    string bad;
+    logic [111:0] xor_expected;
+    bad = "";
+    xor_expected = {act("MAP_XOR3")[15:0], act("MAP_XOR2"), act("MAP_XOR1"), act("MAP_XOR0")};
+    if (cfg_map_row_bits !== act("MAP_CFG")[4:0]) bad = {bad, " map_row_bits"};
+    if (cfg_map_two_ranks !== act("MAP_CFG")[8]) bad = {bad, " map_two_ranks"};
+    if (cfg_map_xor !== xor_expected) bad = {bad, " map_xor"};
+    if (cfg_t_rcd !== act("T_RCD")[7:0]) bad = {bad, " t_rcd"};
+    if (cfg_t_rp !== act("T_RP")[7:0]) bad = {bad, " t_rp"};
+    if (cfg_t_ras !== act("T_RAS")[7:0]) bad = {bad, " t_ras"};
+    if (cfg_t_rc !== act("T_RC")[7:0]) bad = {bad, " t_rc"};
+    if (cfg_t_rrd_s !== act("T_RRD_S")[7:0]) bad = {bad, " t_rrd_s"};
+    if (cfg_t_rrd_l !== act("T_RRD_L")[7:0]) bad = {bad, " t_rrd_l"};
+    if (cfg_t_ccd_s !== act("T_CCD_S")[7:0]) bad = {bad, " t_ccd_s"};
+    if (cfg_t_ccd_l !== act("T_CCD_L")[7:0]) bad = {bad, " t_ccd_l"};
+    if (cfg_t_faw !== act("T_FAW")[7:0]) bad = {bad, " t_faw"};
+    if (cfg_t_wtr_s !== act("T_WTR_S")[7:0]) bad = {bad, " t_wtr_s"};
+    if (cfg_t_wtr_l !== act("T_WTR_L")[7:0]) bad = {bad, " t_wtr_l"};
+    if (cfg_t_rtw !== act("T_RTW")[7:0]) bad = {bad, " t_rtw"};
+    if (cfg_t_rtp !== act("T_RTP")[7:0]) bad = {bad, " t_rtp"};
+    if (cfg_t_wr !== act("T_WR")[7:0]) bad = {bad, " t_wr"};
+    if (cfg_t_rank !== act("T_RANK")[7:0]) bad = {bad, " t_rank"};
+    if (cfg_t_rfc1 !== act("T_RFC1")[9:0]) bad = {bad, " t_rfc1"};
+    if (cfg_t_rfcsb !== act("T_RFCSB")[9:0]) bad = {bad, " t_rfcsb"};
+    if (cfg_t_refi !== act("T_REFI")[15:0]) bad = {bad, " t_refi"};
+    if (cfg_t_refi2 !== act("T_REFI2")[15:0]) bad = {bad, " t_refi2"};
+    if (cfg_ref_fgr !== act("REF_CTRL")[0]) bad = {bad, " ref_fgr"};
+    if (cfg_ref_sb_en !== act("REF_CTRL")[1]) bad = {bad, " ref_sb_en"};
+    if (cfg_ref_postpone !== act("REF_CTRL")[7:4]) bad = {bad, " ref_postpone"};
+    if (cfg_ref_pullin !== act("REF_CTRL")[11:8]) bad = {bad, " ref_pullin"};
+    if (cfg_lat_rl !== act("LAT")[5:0]) bad = {bad, " lat_rl"};
+    if (cfg_lat_wl !== act("LAT")[13:8]) bad = {bad, " lat_wl"};
+    if (cfg_wm_high !== act("SCHED_WM")[5:0]) bad = {bad, " wm_high"};
+    if (cfg_wm_low !== act("SCHED_WM")[13:8]) bad = {bad, " wm_low"};
+    if (cfg_age_cap !== act("AGE_CAP")[15:0]) bad = {bad, " age_cap"};
+    if (cfg_ins_age_cap !== act("INS_AGE_CAP")[15:0]) bad = {bad, " ins_age_cap"};
+    if (cfg_rank_run !== act("RANK_RUN")[7:0]) bad = {bad, " rank_run"};
+    if (cfg_port_cap_rd !== act("PORT_CAP")[6:0]) bad = {bad, " port_cap_rd"};
+    if (cfg_port_cap_wr !== act("PORT_CAP")[13:8]) bad = {bad, " port_cap_wr"};
+    if (cfg_page_policy !== act("PAGE")[1:0]) bad = {bad, " page_policy"};
+    if (cfg_page_idle_close !== act("PAGE")[31:16]) bad = {bad, " page_idle_close"};
+    if (cfg_qos_map !== act("QOS_MAP")) bad = {bad, " qos_map"};
+    if (cfg_throttle_interval !== act("THROTTLE")[15:0]) bad = {bad, " throttle_interval"};
+    if (cfg_throttle_force !== act("THROTTLE")[19:16]) bad = {bad, " throttle_force"};
+    if (ctrl_enable !== mirror[off("CTRL")][0]) bad = {bad, " ctrl_enable"};
+    if (check_pending_known && apply_pending !== (mirror_pending_map || mirror_pending_timing))
+      bad = {bad, " apply_pending"};
+    if (irq !== |(irq_status & ~mirror[off("IRQ_MASK")])) bad = {bad, " irq"};
+    if (bad != "") fail($sformatf("%s: outputs differ:%s", check_where, bad));
+    check_answers = check_requests;
+  end
+
+  string sweep_where;
+  int sweep_requests = 0;
+  int sweep_answers = 0;
+
+  task automatic check_all_regs(string where);
+    sweep_where = where;
+    sweep_requests++;
+    wait (sweep_answers == sweep_requests);
+  endtask
+
+  always @(sweep_requests) if (sweep_requests != sweep_answers) begin
+    foreach (reg_name[addr]) check_reg(addr, read_expected(addr), sweep_where);
+    sweep_answers = sweep_requests;
+  end
+
+  task automatic settle();
+    repeat (3) @(negedge clk);
+  endtask
+
+  // writes that the mirror follows
+
+  int mirrored_addr;
+  logic [31:0] mirrored_data;
+  int mirrored_requests = 0;
+  int mirrored_answers = 0;
+
+  task automatic write_mirrored(input int addr, input logic [31:0] data);
+    mirrored_addr = addr;
+    mirrored_data = data;
+    mirrored_requests++;
+    wait (mirrored_answers == mirrored_requests);
+  endtask
+
+  always @(mirrored_requests) if (mirrored_requests != mirrored_answers) begin
+    int addr;
+    logic [31:0] data;
+    addr = mirrored_addr;
+    data = mirrored_data;
+    write_reg(addr, data);
+    case (reg_kind[addr])
+      "rw": begin
+        mirror[addr] = data & reg_mask[addr];
+        active[addr] = mirror[addr];
+      end
+      "map", "timing": mirror[addr] = data & reg_mask[addr];
+      "w1c": irq_status &= ~data;
+      "rc": counter[addr] = '0;
+      "lock": if (data[0]) mirror_lock = 1'b1;
+      default: ;
+    endcase
+    mirrored_answers = mirrored_requests;
+  end
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    ecc_ce_event = '0;
+    ecc_ue_event = '0;
+    phy_err_event = '0;
+    repeat (16) @(negedge clk);
+    rst_n = 1'b1;
+    foreach (reg_name[addr]) begin
+      mirror[addr] = reg_reset[addr];
+      active[addr] = reg_reset[addr];
+      if (reg_kind[addr] == "rc") counter[addr] = '0;
+    end
+    irq_status = '0;
+    map_refused = 1'b0;
+    timing_refused = 1'b0;
+    mirror_pending_map = 1'b0;
+    mirror_pending_timing = 1'b0;
+    mirror_lock = 1'b0;
+  endtask
+
+  // phases
+
+  task automatic test_reset_values();
+    check_active("after reset");
+    check_all_regs("after reset");
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+    logic [31:0] patterns[5];
+    foreach (reg_name[addr]) begin
+      if (reg_kind[addr] != "rw" && reg_kind[addr] != "map" && reg_kind[addr] != "timing") continue;
+      if (addr == off("CTRL")) continue;
+      patterns = '{32'hffff_ffff, 32'h0, 32'h5555_aaaa, 32'haaaa_5555, 32'(rand64())};
+      foreach (patterns[i]) begin
+        value = patterns[i];
+        write_mirrored(addr, value);
+        check_reg(addr, read_expected(addr), "after write");
+        settle();
+        check_active($sformatf("after write of %s", reg_name[addr]));
+      end
+    end
+
+    // restore the reset map and timing so later applies start from known values
+    foreach (reg_name[addr]) begin
+      if (reg_kind[addr] == "map" || reg_kind[addr] == "timing") write_mirrored(addr, reg_reset[addr]);
+    end
+    check_all_regs("after read and write");
+  endtask
+
+  task automatic test_ro_and_unmapped();
+    logic [31:0] data;
+    int unmapped = 0;
+    foreach (reg_kind[addr]) begin
+      if (reg_kind[addr] == "ro") write_reg(addr, 32'(rand64()), 1'b1);
+    end
+    for (int addr = 0; addr < (1 << `LH_APB_ADDR_W); addr += 4) begin
+      if (reg_kind.exists(addr)) continue;
+      read_reg(addr, data, 1'b1);
+      write_reg(addr, 32'(rand64()), 1'b1, rand_below(2) != 0 ? 4'hf : 4'(rand64()));
+      unmapped++;
+    end
+    check_all_regs("after refused writes");
+    $display("%0d unmapped offsets refused", unmapped);
+  endtask
+
+  task automatic test_strobes();
+    logic [3:0] strb;
+    foreach (reg_name[addr]) begin
+      if (reg_kind[addr] != "rw" && reg_kind[addr] != "map" && reg_kind[addr] != "timing") continue;
+      strb = 4'(rand_below(15));
+      write_reg(addr, ~mirror[addr], 1'b0, strb);
+    end
+    settle();
+    check_active("after partial strobes");
+    check_all_regs("after partial strobes");
+  endtask
+
+  task automatic test_ctrl_status();
+    logic [31:0] status;
+    for (int n = 0; n < 12; n++) begin
+      init_done = Sub'(rand64());
+      quiescent = 1'(rand64());
+      write_mirrored(off("CTRL"), 32'(rand64()));
+      settle();
+      check_active("ctrl");
+      check_reg(off("STATUS"), status_expected(), "status");
+    end
+    init_done = '1;
+    quiescent = 1'b0;
+    write_mirrored(off("CTRL"), field("LH_CTRL_ENABLE"));
+    settle();
+    check_reg(off("STATUS"), status_expected(), "status ready");
+  endtask
+
+  // random event pulses, then counters and interrupt status
+  task automatic test_events();
+    int count[string];
+    logic [31:0] value;
+    string ce[2] = '{"ECC_CE0", "ECC_CE1"};
+    string ue[2] = '{"ECC_UE0", "ECC_UE1"};
+    string phy[2] = '{"PHY_ERR0", "PHY_ERR1"};
+    string irq_phy[2] = '{"LH_IRQ_PHY_ERR0", "LH_IRQ_PHY_ERR1"};
+
+    for (int round = 0; round < 4; round++) begin
+      int cycles_on = int'(rand_range(1, 40));
+      int density = int'(rand_range(1, 4));
+      for (int n = 0; n < cycles_on; n++) begin
+        @(negedge clk);
+        for (int s = 0; s < Sub; s++) begin
+          ecc_ce_event[s] = rand_below(density) == 0;
+          ecc_ue_event[s] = rand_below(density) == 0;
+          phy_err_event[s] = rand_below(density) == 0;
+          if (ecc_ce_event[s]) begin
+            counter[off(ce[s])]++;
+            irq_status |= field("LH_IRQ_ECC_CE");
+          end
+          if (ecc_ue_event[s]) begin
+            counter[off(ue[s])]++;
+            irq_status |= field("LH_IRQ_ECC_UE");
+          end
+          if (phy_err_event[s]) begin
+            counter[off(phy[s])]++;
+            irq_status |= field(irq_phy[s]);
+          end
+        end
+      end
+      @(negedge clk);
+      ecc_ce_event = '0;
+      ecc_ue_event = '0;
+      phy_err_event = '0;
+      settle();
+      check_active("after events");
+      check_all_regs($sformatf("after event round %0d", round));
+
+      // reads leave counters alone, a write of any value clears one
+      foreach (counter[addr]) check_reg(addr, counter[addr], "second read");
+      foreach (counter[addr]) if (rand_below(2) != 0) write_mirrored(addr, 32'(rand64()));
+      check_all_regs("after counter clears");
+
+      // mask and clear interrupt bits
+      write_mirrored(off("IRQ_MASK"), 32'(rand64()));
+      settle();
+      check_active("irq mask");
+      write_mirrored(off("IRQ_STATUS"), 32'(rand64()));
+      settle();
+      check_active("irq clear");
+      check_reg(off("IRQ_STATUS"), irq_status, "after w1c");
+    end
+    foreach (counter[addr]) write_mirrored(addr, '0);
+    write_mirrored(off("IRQ_STATUS"), '1);
+  endtask
+
+  // random valid or invalid shadow contents
+
+  task automatic write_random_map(input logic make_valid);
+    int row_bits = int'(rand_range(12, 16));
+    logic two_ranks = Reduced == 0 && rand_below(2) != 0;
+    logic [15:0] mask[7];
+    for (int i = 0; i < 7; i++) begin
+      mask[i] = rand_below(3) == 0 ? '0 : 16'(rand64());
+      mask[i] &= 16'((32'd1 << row_bits) - 1);
+    end
+    if (!two_ranks) mask[1] = '0;
+    if (Reduced != 0) begin
+      mask[0] = '0;
+      mask[3] = '0;
+      mask[4] = '0;
+    end
+    if (!make_valid) begin
+      case (rand_below(5))
+        0: row_bits = rand_below(2) != 0 ? int'(rand_below(12)) : int'(rand_range(17, 31));
+        1: begin
+          if (row_bits == 16) row_bits = 15;
+          mask[rand_below(7)][rand_range(row_bits, 15)] = 1'b1;
+        end
+        2: begin
+          two_ranks = 1'b0;
+          mask[1][rand_below(12)] = 1'b1;
+        end
+        3: if (Reduced != 0) mask[0][rand_below(12)] = 1'b1;
+            else row_bits = 0;
+        default: if (Reduced != 0) two_ranks = 1'b1;
+            else row_bits = 17;
+      endcase
+    end
+    write_mirrored(off("MAP_CFG"), lh_csr_pack_map_cfg(row_bits, int'(two_ranks)));
+    write_mirrored(off("MAP_XOR0"), {mask[1], mask[0]});
+    write_mirrored(off("MAP_XOR1"), {mask[3], mask[2]});
+    write_mirrored(off("MAP_XOR2"), {mask[5], mask[4]});
+    write_mirrored(off("MAP_XOR3"), {16'(rand64()), mask[6]});
+    if (map_valid() !== make_valid) $fatal(1, "testbench map validity is wrong");
+  endtask
+
+  task automatic write_random_timing(input logic make_valid);
+    int broken = int'(rand_below(timing_names.size() + 3));
+    int rl = int'(rand_range(2, 63));
+    int wl = int'(rand_range(4, 63));
+    foreach (timing_names[i]) begin
+      int addr = timing_names[i];
+      int high = int'(reg_mask[addr]);
+      int low = addr == off("T_REFI") || addr == off("T_REFI2") ? 64 : 1;
+      int value = rand_below(2) != 0 ? int'(rand_range(low, low + 40)) : int'(rand_range(low, high));
+      if (!make_valid && broken == i) value = int'(rand_below(low));
+      write_mirrored(addr, value);
+    end
+    if (!make_valid && broken == timing_names.size()) rl = int'(rand_below(2));
+    if (!make_valid && broken == timing_names.size() + 1) wl = int'(rand_below(4));
+    if (!make_valid && broken == timing_names.size() + 2) write_mirrored(off("T_REFI2"), rand_below(64));
+    write_mirrored(off("LAT"), lh_csr_pack_lat(rl, wl));
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(int'(rand_below(2)), int'(rand_below(2)),
+                                                         int'(rand_range(1, 4)),
+                                                         int'(rand_range(1, 4))));
+    if (timing_valid() !== make_valid) $fatal(1, "testbench timing validity is wrong");
+  endtask
+
+  task automatic take_apply(logic map, logic timing);
+    logic map_ok = map_valid();
+    logic timing_ok = timing_valid();
+    if (map) begin
+      if (map_ok) begin
+        foreach (reg_kind[addr]) if (reg_kind[addr] == "map") active[addr] = mirror[addr];
+      end else begin
+        irq_status |= field("LH_IRQ_APPLY_REFUSED");
+      end
+      map_refused = !map_ok;
+      mirror_pending_map = 1'b0;
+      if (map_ok) applied++;
+      else refused++;
+    end
+    if (timing) begin
+      if (timing_ok) begin
+        foreach (reg_kind[addr]) if (reg_kind[addr] == "timing") active[addr] = mirror[addr];
+      end else begin
+        irq_status |= field("LH_IRQ_APPLY_REFUSED");
+      end
+      timing_refused = !timing_ok;
+      mirror_pending_timing = 1'b0;
+      if (timing_ok) applied++;
+      else refused++;
+    end
+  endtask
+
+  // an apply while busy, then quiescence; the outputs move exactly two cycles after it rises
+  task automatic apply_when_quiescent(logic map, logic timing, logic rewrite);
+    logic [31:0] request = (map ? field("LH_APPLY_MAP") : '0) | (timing ? field("LH_APPLY_TIMING") : '0);
+    int wait_cycles = int'(rand_range(1, 30));
+    quiescent = 1'b0;
+    write_mirrored(off("APPLY"), request);
+    mirror_pending_map |= map;
+    mirror_pending_timing |= timing;
+    settle();
+    check_active("apply pending");
+    check_reg(off("STATUS"), status_expected(), "apply pending");
+
+    // shadow writes while pending are taken by the apply
+    if (rewrite) begin
+      if (map) write_random_map(rand_below(3) != 0);
+      if (timing) write_random_timing(rand_below(3) != 0);
+    end
+    repeat (wait_cycles) begin
+      @(negedge clk);
+      check_active("apply waiting");
+    end
+
+    quiescent = 1'b1;
+    check_active("quiescent cycle");
+    @(negedge clk);
+    check_active("apply cycle", 1'b0);
+    @(negedge clk);
+    take_apply(map, timing);
+    check_active("cycle after apply");
+    if (rand_below(2) != 0) quiescent = 1'b0;
+    settle();
+    check_active("after apply");
+    check_all_regs("after apply");
+  endtask
+
+  task automatic apply_already_quiescent(logic map, logic timing);
+    logic [31:0] request = (map ? field("LH_APPLY_MAP") : '0) | (timing ? field("LH_APPLY_TIMING") : '0);
+    quiescent = 1'b1;
+    write_mirrored(off("APPLY"), request);
+    take_apply(map, timing);
+    repeat (4) @(negedge clk);
+    check_active("apply while quiescent");
+    check_all_regs("apply while quiescent");
+  endtask
+
+  task automatic test_apply();
+    for (int n = 0; n < 16; n++) begin
+      logic map = rand_below(4) != 0;
+      logic timing = !map || rand_below(3) == 0;
+      if (map) write_random_map(rand_below(3) != 0);
+      if (timing) write_random_timing(rand_below(3) != 0);
+      if (rand_below(4) == 0) apply_already_quiescent(map, timing);
+      else apply_when_quiescent(map, timing, rand_below(3) == 0);
+      if (rand_below(3) == 0) write_mirrored(off("IRQ_STATUS"), '1);
+      if (rand_below(3) == 0) write_mirrored(off("IRQ_MASK"), 32'(rand64()));
+    end
+
+    // a refused map after a good one keeps the good one
+    write_random_map(1'b1);
+    apply_when_quiescent(1'b1, 1'b0, 1'b0);
+    write_random_map(1'b0);
+    apply_when_quiescent(1'b1, 1'b0, 1'b0);
+    write_random_timing(1'b0);
+    apply_when_quiescent(1'b0, 1'b1, 1'b0);
+    write_mirrored(off("APPLY"), '0);
+    settle();
+    check_all_regs("apply of nothing");
+  endtask
+
+  task automatic test_lock();
+    write_mirrored(off("LOCK"), '0);
+    check_reg(off("LOCK"), '0, "lock written with 0");
+    write_mirrored(off("LOCK"), field("LH_LOCK_LOCK"));
+    check_reg(off("LOCK"), field("LH_LOCK_LOCK"), "locked");
+    quiescent = 1'b1;
+
+    // shadows, apply and lock refuse writes
+    foreach (reg_kind[addr]) begin
+      if (reg_kind[addr] == "map" || reg_kind[addr] == "timing") write_reg(addr, ~mirror[addr], 1'b1);
+    end
+    write_reg(off("APPLY"), field("LH_APPLY_MAP") | field("LH_APPLY_TIMING"), 1'b1);
+    write_reg(off("LOCK"), '0, 1'b1);
+    write_reg(off("LOCK"), field("LH_LOCK_LOCK"), 1'b1);
+    settle();
+    check_active("locked");
+    check_all_regs("locked");
+
+    // direct registers, control and status clears still work
+    foreach (reg_kind[addr]) begin
+      if (reg_kind[addr] == "rw" || reg_kind[addr] == "rc" || reg_kind[addr] == "w1c")
+        write_mirrored(addr, 32'(rand64()));
+    end
+    write_mirrored(off("CTRL"), field("LH_CTRL_ENABLE"));
+    settle();
+    check_active("locked, direct writes");
+    check_all_regs("locked, direct writes");
+  endtask
+
+  task automatic test_random();
+    int targets[$];
+    foreach (reg_kind[addr]) begin
+      if (reg_kind[addr] == "rw" || reg_kind[addr] == "map" || reg_kind[addr] == "timing")
+        targets.push_back(addr);
+    end
+    quiescent = 1'b0;
+    for (int n = 0; n < RandomAccesses; n++) begin
+      int addr = targets[rand_below(targets.size())];
+      if (rand_below(2) != 0) write_mirrored(addr, 32'(rand64()));
+      else check_reg(addr, read_expected(addr), "random phase");
+    end
+    settle();
+    check_active("random phase");
+  endtask
+
+  initial begin
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'b0;
+    s_apb_paddr = '0;
+    s_apb_pwdata = '0;
+    s_apb_pstrb = '0;
+    s_apb_pprot = '0;
+    init_done = '0;
+    quiescent = 1'b0;
+    ecc_ce_event = '0;
+    ecc_ue_event = '0;
+    phy_err_event = '0;
+
+    for (int i = 0; i < lh_csr_reg_count(); i++) begin
+      int addr;
+      addr = lh_csr_reg_offset(i);
+      reg_off[lh_csr_reg_name(i)] = addr;
+      reg_name[addr] = lh_csr_reg_name(i);
+      reg_kind[addr] = lh_csr_reg_kind(i);
+      reg_reset[addr] = lh_csr_reg_reset(i, Reduced);
+      reg_mask[addr] = lh_csr_reg_mask(i);
+      if (reg_kind[addr] == "timing" && reg_name[addr].substr(0, 1) == "T_") timing_names.push_back(addr);
+    end
+
+    do_reset();
+    test_reset_values();
+    test_read_write();
+    test_ro_and_unmapped();
+    test_strobes();
+    test_ctrl_status();
+    test_events();
+    test_apply();
+    test_random();
+    test_lock();
+
+    // reset clears the lock and every register
+    do_reset();
+    settle();
+    test_reset_values();
+    test_apply();
+
+    $display("%0d apb accesses, %0d applies taken, %0d refused, %0d cycles", accesses, applied,
+             refused, cycles);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
