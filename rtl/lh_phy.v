@@ -1,0 +1,250 @@
+`include "lh_defs.vh"
+
+module lh_phy (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [            5:0] cfg_lat_rl,
+    input  wire [            5:0] cfg_lat_wl,
+    input  wire [  `LH_CMD_W-1:0] cmd0,
+    input  wire [  `LH_CMD_W-1:0] cmd1,
+    input  wire [   `LH_RT_W-1:0] rd_tag,
+    input  wire                   enc_valid,
+    input  wire [`LH_BURST_W-1:0] enc_burst,
+    output wire                   m_phy_wdata_valid,
+    output wire [`LH_BURST_W-1:0] m_phy_wdata,
+    input  wire                   m_phy_rdata_valid,
+    input  wire [`LH_BURST_W-1:0] m_phy_rdata,
+    input  wire                   m_phy_init_done,
+    output wire                   init_done,
+    output wire                   rd_valid,
+    output wire [`LH_BURST_W-1:0] rd_burst,
+    output wire [   `LH_RT_W-1:0] rd_tag_out,
+    output wire                   rd_phy_err,
+    output wire                   rd_block,
+    output wire                   phy_err_event
+);
+
+  localparam LAT_W = 6;
+  localparam SLOTS = 64;
+  localparam OP_W = 4;
+
+  // the encoder delivers a write burst three cycles after its WR
+  localparam [LAT_W-1:0] MIN_WL = 6'd4;
+
+  // write data delay
+  reg  [         LAT_W-1:0] time_reg;
+  reg  [         SLOTS-1:0] wr_pending_reg;
+  reg  [         SLOTS-1:0] wr_pending_next;
+  reg                       wdata_valid_reg;
+  reg                       wdata_valid_next;
+  reg                       wdata_bypass_reg;
+  reg  [   `LH_BURST_W-1:0] bypass_burst_reg;
+  wire                      wr_busy;
+  wire [         LAT_W-1:0] wr_delay;
+  wire                      wl_minimum;
+  wire [         LAT_W-1:0] delay_rd_addr;
+  wire                      delay_rd_en;
+  wire [   `LH_BURST_W-1:0] delay_rd_data;
+
+  // read tag pipe
+  reg  [         SLOTS-1:0] tag_valid_reg;
+  reg  [         SLOTS-1:0] tag_valid_next;
+  reg  [SLOTS*`LH_RT_W-1:0] tag_reg;
+  wire [         LAT_W-1:0] rd_slot;
+  wire [         SLOTS-1:0] rd_insert;
+  wire [          OP_W-1:0] cmd1_op;
+  wire                      rd_issue;
+  wire                      pipe_busy;
+  wire                      head_valid;
+  wire                      burst_missing;
+  wire                      burst_unexpected;
+  wire                      error_now;
+
+  // read error recovery
+  reg                       err_mode_reg;
+  reg                       err_mode_next;
+  reg  [         LAT_W-1:0] quiet_reg;
+  reg  [         LAT_W-1:0] quiet_next;
+
+  // read return
+  reg                       rd_valid_reg;
+  reg  [   `LH_BURST_W-1:0] rd_burst_reg;
+  reg  [      `LH_RT_W-1:0] rd_tag_out_reg;
+  reg                       rd_phy_err_reg;
+  reg                       phy_err_event_reg;
+  reg                       init_done_reg;
+
+  wire                      cmd_unused;
+
+  // only the column slot matters here
+  assign cmd1_op = cmd1[`LH_C_OP+:OP_W];
+  assign cmd_unused = ^{cmd0, cmd1[`LH_CMD_W-1:OP_W]};
+  assign rd_issue = (cmd1_op == `LH_OP_RD) || (cmd1_op == `LH_OP_RDA);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= m_phy_init_done;
+    end
+  end
+
+  // write data: slot written at n+3 and read at n+WL-1, WL of 4 takes the bypass
+  assign wr_delay = cfg_lat_wl - MIN_WL;
+  assign wl_minimum = (cfg_lat_wl <= MIN_WL);
+  assign delay_rd_addr = time_reg - wr_delay;
+  assign delay_rd_en = !wl_minimum && wr_pending_reg[wr_delay-1];
+
+  always @(*) begin
+    wr_pending_next  = {wr_pending_reg[SLOTS-2:0], enc_valid};
+    wdata_valid_next = wl_minimum ? enc_valid : wr_pending_reg[wr_delay-1];
+  end
+
+  // time only has to advance while a burst waits in the delay line
+  assign wr_busy = enc_valid || (|wr_pending_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_reg       <= {LAT_W{1'b0}};
+      wr_pending_reg <= {SLOTS{1'b0}};
+    end else if (wr_busy) begin
+      time_reg       <= time_reg + 1'b1;
+      wr_pending_reg <= wr_pending_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wdata_valid_reg  <= 1'b0;
+      wdata_bypass_reg <= 1'b0;
+    end else begin
+      wdata_valid_reg  <= wdata_valid_next;
+      wdata_bypass_reg <= wl_minimum;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enc_valid && wl_minimum) begin
+      bypass_burst_reg <= enc_burst;
+    end
+  end
+
+  lh_ram_1r1w #(
+      .WIDTH    (`LH_BURST_W),
+      .DEPTH    (SLOTS),
+      .ADDR_W   (LAT_W),
+      .MASK_GRAN(`LH_BURST_W)
+  ) u_wdata_delay (
+      .clk    (clk),
+      .wr_en  (enc_valid && !wl_minimum),
+      .wr_addr(time_reg),
+      .wr_data(enc_burst),
+      .wr_mask(1'b1),
+      .rd_en  (delay_rd_en),
+      .rd_addr(delay_rd_addr),
+      .rd_data(delay_rd_data)
+  );
+
+  assign m_phy_wdata_valid = wdata_valid_reg;
+  assign m_phy_wdata = !wdata_valid_reg ? {`LH_BURST_W{1'b0}} :
+      (wdata_bypass_reg ? bypass_burst_reg : delay_rd_data);
+
+  // read tags enter at slot RL-1 and reach slot 0 in the cycle the burst is due
+  assign rd_slot = cfg_lat_rl - 1'b1;
+  assign pipe_busy = rd_issue || (|tag_valid_reg);
+
+  assign rd_insert = {{(SLOTS - 1) {1'b0}}, rd_issue} << rd_slot;
+
+  always @(*) begin
+    tag_valid_next = {1'b0, tag_valid_reg[SLOTS-1:1]} | rd_insert;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid_reg <= {SLOTS{1'b0}};
+    end else if (pipe_busy) begin
+      tag_valid_reg <= tag_valid_next;
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_tag
+      if (g < SLOTS - 1) begin : g_shift
+        always @(posedge clk) begin
+          if (pipe_busy) begin
+            tag_reg[g*`LH_RT_W+:`LH_RT_W] <= rd_insert[g] ?
+                rd_tag : tag_reg[(g+1)*`LH_RT_W+:`LH_RT_W];
+          end
+        end
+      end else begin : g_last
+        always @(posedge clk) begin
+          if (pipe_busy && rd_insert[g]) begin
+            tag_reg[g*`LH_RT_W+:`LH_RT_W] <= rd_tag;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // read error detection
+  assign head_valid = tag_valid_reg[0];
+  assign burst_missing = head_valid && !m_phy_rdata_valid;
+  assign burst_unexpected = m_phy_rdata_valid && !head_valid;
+  assign error_now = !err_mode_reg && (burst_missing || burst_unexpected);
+
+  // returns are discarded until RL cycles pass after the error and after the last read
+  always @(*) begin
+    quiet_next = quiet_reg;
+    if (error_now || rd_issue) begin
+      quiet_next = {LAT_W{1'b0}};
+    end else if (quiet_reg != {LAT_W{1'b1}}) begin
+      quiet_next = quiet_reg + 1'b1;
+    end
+
+    err_mode_next = err_mode_reg;
+    if (error_now) begin
+      err_mode_next = 1'b1;
+    end else if (!rd_issue && (quiet_reg >= cfg_lat_rl)) begin
+      err_mode_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_mode_reg      <= 1'b0;
+      quiet_reg         <= {LAT_W{1'b0}};
+      rd_valid_reg      <= 1'b0;
+      phy_err_event_reg <= 1'b0;
+    end else begin
+      err_mode_reg      <= err_mode_next;
+      quiet_reg         <= quiet_next;
+      rd_valid_reg      <= head_valid;
+      phy_err_event_reg <= error_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_valid) begin
+      rd_tag_out_reg <= tag_reg[0+:`LH_RT_W];
+      rd_phy_err_reg <= err_mode_reg || !m_phy_rdata_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_valid && m_phy_rdata_valid) begin
+      rd_burst_reg <= m_phy_rdata;
+    end
+  end
+
+  assign init_done = init_done_reg;
+  assign rd_valid = rd_valid_reg;
+  assign rd_burst = rd_burst_reg;
+  assign rd_tag_out = rd_tag_out_reg;
+  // an early burst that lands in the slot of the read before it is only seen as missing one
+  // cycle later, so an error in the completion cycle also fails the read completing then
+  assign rd_phy_err = rd_phy_err_reg || error_now;
+  assign rd_block = err_mode_reg;
+  assign phy_err_event = phy_err_event_reg;
+
+endmodule
