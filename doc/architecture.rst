@@ -64,7 +64,7 @@ back with the completion of a partial write.
 Read tag (10 bits): slot 5:0, port 7:6, kind 9:8. The kind is demand (0),
 merge (1) or scrub (2). For a demand read the slot is the ROB slot in the
 port's bank of that subchannel, and for a merge read it is the write queue
-index.
+index. Both use the low five bits of the slot field, and the sixth is zero.
 
 Port and subchannel interface
 -----------------------------
@@ -108,9 +108,10 @@ arrives.
 
 Other ``lh_axi`` inputs: ``port_enable`` (accept AR and AW), ``cfg_qos_map``,
 ``throttle`` and ``cfg_throttle_interval``. Outputs: ``idle`` (no transaction
-outstanding) and the map request (``map_valid``, ``map_line``), whose decoded
-result (``map_rsp_valid``, ``map_rsp_sub``, ``map_rsp_addr``,
-``map_rsp_decerr``) comes back from ``lh_map`` exactly two cycles later. The
+outstanding) and the map requests of the read and write lanes (``map_valid``,
+``map_line``), whose decoded results (``map_rsp_valid``, ``map_rsp_sub``,
+``map_rsp_addr``, ``map_rsp_decerr``) come back from the lane's ``lh_map``
+exactly two cycles later. The
 port keeps credits so that every map request has room in its VOQ when it
 returns.
 
@@ -118,9 +119,8 @@ Back end interfaces
 -------------------
 
 ``lh_sched`` takes the four ports' VOQ heads and data, and issues one command
-word per slot per cycle. The command words of cycle n reach ``lh_phy`` from the
-issue register, and ``lh_phy`` registers them onto ``m_phyS_cmd0`` and
-``m_phyS_cmd1``. With every RD or RDA, ``lh_sched`` gives ``lh_phy`` the read
+word per slot per cycle. The issue register drives ``m_phyS_cmd0`` and
+``m_phyS_cmd1`` directly, and ``lh_phy`` watches the same words. With every RD or RDA, ``lh_sched`` gives ``lh_phy`` the read
 tag. For a WR or WRA issued in cycle n, ``lh_sched`` presents the merged
 512-bit line in cycle n+2, ``lh_ecc`` encodes it by cycle n+3, and ``lh_phy``
 holds it until cycle n+WL, which is why WL must be at least 4.
@@ -173,8 +173,10 @@ Ordering rules
 1. A write is visible to every request inserted after it in the subchannel.
 2. A read that matches an older queued write to its line waits until that
    write leaves the queue, by its CAS or by being dropped. The read records the
-   index of the youngest matching write. That write becomes urgent. A dropped
-   write releases its dependents and its urgency as its CAS would.
+   index of the youngest matching write. That write becomes urgent, and so does
+   every older write to the same line that it waits behind, because otherwise
+   the urgent write could wait for the age cap. A dropped write releases its
+   dependents and its urgency as its CAS would.
 3. Writes to one line issue in insertion order.
 4. A partial write issues its merge read once no older write to the line
    remains. The corrected line is held in one of four merge buffer lines, and
@@ -245,6 +247,10 @@ out_addr                out    31     decoded address record
 out_decerr              out    1      out of range (other outputs then unused)
 ======================  =====  =====  ==============================================
 
+Each port has two ``lh_map`` instances, lane 0 for reads and lane 1 for
+writes, so that it can split one read line and one write line in the same
+cycle. On the ``lh_axi`` map ports, lane k is in slice k.
+
 ``lh_map_check`` is a combinational module with the same ``cfg_*`` inputs and
 one output, ``valid``, that is high when the map is valid by the rule of the
 interface specification.
@@ -309,12 +315,12 @@ port_enable              in     1              accept AR and AW
 cfg_qos_map              in     32
 throttle                 in     1              admit one line per interval
 cfg_throttle_interval    in     16
-map_valid                out    1              line address to the map
-map_line                 out    34
-map_rsp_valid            in     1              two cycles after map_valid
-map_rsp_sub              in     1
-map_rsp_addr             in     31
-map_rsp_decerr           in     1
+map_valid                out    2              per lane, 0 read, 1 write
+map_line                 out    2 x 34
+map_rsp_valid            in     2              two cycles after map_valid
+map_rsp_sub              in     2
+map_rsp_addr             in     2 x 31
+map_rsp_decerr           in     2
 rd_voq_valid             out    SUB
 rd_voq_req               out    SUB x 38
 rd_voq_ready             in     SUB
@@ -461,3 +467,21 @@ merge_data             out    512    corrected line
 merge_err              out    1      uncorrectable
 ce_event, ue_event     out    1      one pulse per corrected or uncorrectable read
 =====================  =====  =====  ===============================================
+
+Units not yet built
+-------------------
+
+The Rowhammer tracker (``lh_rh``), the mitigation queues with metering
+(``lh_mit``), patrol scrub and erasure decoding in ``lh_ecc``, and the power
+manager (``lh_pm``) are not built yet. The rules below are fixed already,
+because the units that are built must leave room for them.
+
+* The tracker's 32-bit LFSR advances 32 steps per tracked ACT through a fixed
+  XOR matrix, so consecutive samples are independent. The C model uses the same
+  matrix.
+* Mitigation ACTs are counted by the tracker but never sampled. Their
+  disturbance of the rows next to the victims is part of the heavy-mode escape
+  bound, which limits the valid sampling probability.
+* Every clock-gate enable includes the active reset (see above).
+* The row picker takes mitigation, power-down and self-refresh commands as
+  further requesters.

@@ -46,7 +46,8 @@ port                dir    width  description
 ==================  =====  =====  ==========================================
 
 ``temp_rate`` passes through a two-flop synchronizer. Value 0 keeps the
-programmed refresh intervals, 1 halves them and 2 or 3 divides them by four.
+programmed refresh intervals, 1 halves them and 2 or 3 divides them by four. A
+change takes effect from the next refresh interval.
 
 AXI4 slave ports
 ~~~~~~~~~~~~~~~~
@@ -179,6 +180,20 @@ devices 8 and 9 carry the remainder of m(x)·x^2 modulo g(x).
 Byte j of the 64-byte line (AXI byte lane j of a 64-byte aligned beat) is the
 symbol of device j mod 8 in codeword j div 8.
 
+Error correction
+~~~~~~~~~~~~~~~~
+
+Each codeword is decoded on its own. A codeword with zero syndromes is clean. A
+codeword whose syndromes match a single symbol error is corrected. Any other
+codeword is uncorrectable. A burst is uncorrectable when any codeword is, or
+when its corrected codewords locate more than one device, because a failed
+device gives the same location in every codeword. An uncorrectable burst
+returns its data symbols uncorrected. ``ECC_CE`` counts read bursts that were
+corrected and are not uncorrectable, and ``ECC_UE`` counts read bursts that
+decoding found uncorrectable, whether demand or merge reads. A read completed
+by a PHY read error is uncorrectable for its requester but is counted only in
+``PHY_ERR``.
+
 PHY read errors
 ~~~~~~~~~~~~~~~
 
@@ -201,7 +216,9 @@ reset by the same ``rst_n``, and reset implies DRAM reinitialization, so DRAM
 contents are lost. A reset of at least 16 cycles is required (the clock-gate
 rule below).
 
-While ``rst_n`` is low, and afterwards until every subchannel's
+From the first rising edge of ``clk`` at which ``rst_n`` is low (outputs are
+registered, so the cycle in which reset is first sampled still shows the state
+before it), and afterwards until every subchannel's
 ``m_phyS_init_done`` is high and ``CTRL.ENABLE`` is 1, every ready output of the
 AXI ports (AWREADY, WREADY, ARREADY) is low and BVALID and RVALID are low. APB
 accesses are taken from the first cycle after reset. ``m_phyS_cmd0``,
@@ -209,7 +226,9 @@ accesses are taken from the first cycle after reset. ``m_phyS_cmd0``,
 init done. No command reaches a DRAM before its initialization is done.
 
 Clearing ``CTRL.ENABLE`` stops every port from accepting a new AR or AW.
-Transactions already accepted complete.
+Transactions already accepted complete, and W beats of accepted write bursts are
+still taken. A port takes W beats only for a write burst whose AW it has
+accepted, so WREADY stays low while no accepted burst waits for data.
 
 Every clock-gate enable is held high while ``rst_n`` is low, so a reset reaches
 every flop of a gated group. This is why reset must last 16 cycles.
@@ -222,8 +241,10 @@ Bursts and lines
 
 Each burst is split into 64-byte line requests. Beat addresses follow the AXI4
 rules for FIXED, INCR and WRAP. A WRAP burst must have 2, 4, 8 or 16 beats. A
-WRAP burst with another length is treated as INCR, and the start address of a
-WRAP burst is aligned down to the transfer size. A burst that crosses a 4 KiB
+WRAP burst with another length is treated as an INCR burst in every respect.
+The start address of a WRAP burst of a legal length is aligned down to the
+transfer size. AxSIZE 7 is treated as 6. The burst length is taken from AWLEN,
+and WLAST is not checked. A burst that crosses a 4 KiB
 boundary is not checked and continues linearly. Consecutive beats that fall in
 one line share one line request. For a FIXED burst every beat falls in the
 same line, so the whole burst is one line request. The byte lanes of a narrow
@@ -317,8 +338,9 @@ ahead of every younger entry.
 
 Each port may hold at most ``PORT_CAP.RD`` entries of a subchannel's read queue
 and ``PORT_CAP.WR`` entries of its write queue. A port with its bit set in
-``THROTTLE.FORCE`` admits at most one line request per ``THROTTLE.INTERVAL``
-cycles.
+``THROTTLE.FORCE`` admits at most one line request, read or write, per
+``THROTTLE.INTERVAL`` cycles, counted where the port splits bursts into line
+requests.
 
 Address map
 -----------
@@ -360,8 +382,8 @@ shadow.
 Register access errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
-PSLVERR is raised, and the access has no effect, for an access to an unmapped
-offset, a write to a read-only register, and, once ``LOCK`` is set, a write to a
+PSLVERR is raised, and the access has no effect, whatever its strobes, for an
+access to an unmapped offset, a write to a read-only register, and, once ``LOCK`` is set, a write to a
 shadowed register, to ``APPLY`` or to ``LOCK``. Reads never fail at a mapped
 offset.
 
@@ -378,17 +400,18 @@ offset   name            access  fields
 0x010    IRQ_STATUS      W1C     see below
 0x014    IRQ_MASK        RW      same bits as IRQ_STATUS, 1 masks (reset all 1)
 0x018    VERSION         RO      0x0001_0000
-0x01C    BUILD           RO      3:0 subchannels, 7:4 ranks, 15:8 banks
-0x020    ECC_CE0         RC      corrected events, subchannel 0
-0x024    ECC_UE0         RC      uncorrectable events, subchannel 0
-0x028    ECC_CE1         RC      corrected events, subchannel 1
-0x02C    ECC_UE1         RC      uncorrectable events, subchannel 1
-0x030    PHY_ERR0        RC      PHY read errors, subchannel 0
-0x034    PHY_ERR1        RC      PHY read errors, subchannel 1
+0x01C    BUILD           RO      3:0 subchannels, 7:4 ranks, 15:8 banks/rank
+0x020    ECC_CE0         CNT     corrected events, subchannel 0
+0x024    ECC_UE0         CNT     uncorrectable events, subchannel 0
+0x028    ECC_CE1         CNT     corrected events, subchannel 1
+0x02C    ECC_UE1         CNT     uncorrectable events, subchannel 1
+0x030    PHY_ERR0        CNT     PHY read errors, subchannel 0
+0x034    PHY_ERR1        CNT     PHY read errors, subchannel 1
 =======  ==============  ======  ===========================================
 
-RC counters are 32-bit, saturate at all ones, and are cleared by a write of any
-value. The counters of subchannel 1 read as zero in the reduced build.
+CNT counters are 32-bit, saturate at all ones, are not changed by a read, and
+are cleared by a write of any value. A counter cleared in the cycle of an event
+reads 1, and an IRQ_STATUS bit cleared in the cycle of a new event stays set. The counters of subchannel 1 read as zero in the reduced build.
 
 STATUS:
 
@@ -426,8 +449,11 @@ new AR or AW. The apply takes place in the first cycle in which the block is
 quiescent, and then the pending bit clears and the ports accept requests again.
 An invalid map is refused at that point: the active map stays, ``MAP_REFUSED``
 and ``IRQ_STATUS.APPLY_REFUSED`` are set. A valid apply clears its refused bit.
-Timing values are checked as follows: every ``T_`` value and RL must be at least
-1, WL at least 4 and RL at least 2, ``T_REFI`` and ``T_REFI2`` at least 64. A
+Timing values are checked as follows: every ``T_`` value must be at least 1,
+WL at least 4 and RL at least 2, ``T_REFI`` and ``T_REFI2`` at least 64,
+``REF_CTRL.POSTPONE`` and ``REF_CTRL.PULLIN`` 1 to 4 in normal mode and 1 to 8
+in fine-granularity mode, and with same-bank refresh ``T_REFI2`` at least four
+times ``T_RFCSB``. A
 write to a shadow while its apply is pending changes the shadow and is taken
 by that apply.
 

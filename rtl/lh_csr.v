@@ -134,6 +134,8 @@ module lh_csr (
   localparam [15:0] REFI_MIN = 16'd64;
   localparam [5:0] RL_MIN = 6'd2;
   localparam [5:0] WL_MIN = 6'd4;
+  localparam [3:0] REF_BOUND_NORMAL = 4'd4;
+  localparam [3:0] REF_BOUND_FGR = 4'd8;
 
   // irq bits
   localparam IRQ_ECC_CE = 0;
@@ -227,6 +229,9 @@ module lh_csr (
   reg  [          TM_W-1:0] timing_active_reg;
   wire [       TM_T8_N-1:0] t8_nonzero;
   wire                      timing_shadow_valid;
+  wire [               3:0] ref_bound_max;
+  wire                      ref_bounds_valid;
+  wire                      ref_sb_fits;
 
   reg                       map_pending_reg;
   reg                       map_apply_reg;
@@ -522,7 +527,20 @@ module lh_csr (
       && (timing_shadow_next[TM_REFI+:16] >= REFI_MIN)
       && (timing_shadow_next[TM_REFI2+:16] >= REFI_MIN)
       && (timing_shadow_next[TM_RL+:6] >= RL_MIN)
-      && (timing_shadow_next[TM_WL+:6] >= WL_MIN);
+      && (timing_shadow_next[TM_WL+:6] >= WL_MIN)
+      && ref_bounds_valid
+      && ref_sb_fits;
+
+  // postpone and pull-in bounds
+  assign ref_bound_max = timing_shadow_next[TM_FGR] ? REF_BOUND_FGR : REF_BOUND_NORMAL;
+  assign ref_bounds_valid = (|timing_shadow_next[TM_POSTPONE+:4])
+      && (timing_shadow_next[TM_POSTPONE+:4] <= ref_bound_max)
+      && (|timing_shadow_next[TM_PULLIN+:4])
+      && (timing_shadow_next[TM_PULLIN+:4] <= ref_bound_max);
+
+  // a set of four same-bank refreshes must fit in one interval
+  assign ref_sb_fits = !(timing_shadow_next[TM_FGR] && timing_shadow_next[TM_SB_EN])
+      || (timing_shadow_next[TM_REFI2+:16] >= {4'd0, timing_shadow_next[TM_RFCSB+:10], 2'b00});
 
   // apply: pending until quiescent is seen, then check and copy in the next cycle
   assign map_start = map_pending_reg && quiescent;

@@ -62,15 +62,54 @@ module lh_csr_chk (
     input logic [               5:0] cfg_lat_wl
 );
 
+  logic         seen_reset = 1'b0;
+  logic         rst_n_prev = 1'b0;
+  logic         checking;
+  logic         past_ok;
   logic         apb_setup;
+  logic         apb_read_access;
+  logic         apb_request_stable;
+  logic         read_known;
+  logic [ 12:0] apb_command_prev;
+  logic [ 35:0] apb_write_prev;
+  logic         quiescent_prev;
+  logic         map_pending_prev;
+  logic         timing_pending_prev;
+  logic         map_refused_prev;
+  logic         timing_refused_prev;
+  logic         refused_rose;
   logic         apb_access;
   logic         active_map_valid;
+  logic         active_timing_valid;
+  logic [  3:0] ref_bound;
   logic [193:0] timing_active;
   logic [117:0] map_active;
   logic [117:0] map_shadow;
   logic [ 86:0] t8_active;
 
+  // start after the first reset, and look back only across cycles out of reset
+  always_ff @(posedge clk) begin
+    rst_n_prev <= rst_n;
+    if (!rst_n) seen_reset <= 1'b1;
+    apb_command_prev <= {s_apb_paddr, s_apb_pwrite};
+    apb_write_prev <= {s_apb_pwdata, s_apb_pstrb};
+    quiescent_prev <= quiescent;
+    map_pending_prev <= map_pending_reg;
+    timing_pending_prev <= timing_pending_reg;
+    map_refused_prev <= map_refused_reg;
+    timing_refused_prev <= timing_refused_reg;
+  end
+
+  assign checking = rst_n && seen_reset;
+  assign past_ok = checking && rst_n_prev;
+
   assign apb_setup = s_apb_psel && !s_apb_penable;
+  assign apb_read_access = apb_access && !s_apb_pwrite;
+  assign apb_request_stable = apb_command_prev == {s_apb_paddr, s_apb_pwrite}
+      && (!s_apb_pwrite || apb_write_prev == {s_apb_pwdata, s_apb_pstrb});
+  assign read_known = !$isunknown({s_apb_prdata, s_apb_pslverr});
+  assign refused_rose = (map_refused_reg && !map_refused_prev)
+      || (timing_refused_reg && !timing_refused_prev);
   assign apb_access = s_apb_psel && s_apb_penable;
   assign t8_active = {
     cfg_t_rank,
@@ -112,97 +151,81 @@ module lh_csr_chk (
       .valid        (active_map_valid)
   );
 
+  // timing apply rule on the active values
+  assign ref_bound = cfg_ref_fgr ? 4'd8 : 4'd4;
+  always_comb begin
+    active_timing_valid = cfg_lat_rl >= 6'd2 && cfg_lat_wl >= 6'd4;
+    active_timing_valid &= cfg_t_rfc1 != 0 && cfg_t_rfcsb != 0;
+    active_timing_valid &= cfg_t_refi >= 16'd64 && cfg_t_refi2 >= 16'd64;
+    active_timing_valid &= cfg_ref_postpone != 0 && cfg_ref_postpone <= ref_bound;
+    active_timing_valid &= cfg_ref_pullin != 0 && cfg_ref_pullin <= ref_bound;
+    active_timing_valid &= !(cfg_ref_fgr && cfg_ref_sb_en) || cfg_t_refi2 >= 16'(cfg_t_rfcsb) * 16'd4;
+    for (int t = 0; t < 15; t++) begin
+      active_timing_valid &= timing_active[t*8+:8] != 8'd0;
+    end
+  end
+
   // apb4 master rules
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+  assert property (@(posedge clk) disable iff (!checking) s_apb_penable |-> s_apb_psel);
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> apb_access);
+  assert property (@(posedge clk) disable iff (!checking) apb_setup |=> apb_access);
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> $stable(
-      {s_apb_paddr, s_apb_pwrite}
-  ) && (!s_apb_pwrite || $stable(
-      {s_apb_pwdata, s_apb_pstrb}
-  )));
+  assert property (@(posedge clk) disable iff (!checking) apb_setup |=> apb_request_stable);
   a_access_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access |=> !s_apb_penable);
+  assert property (@(posedge clk) disable iff (!checking) apb_access |=> !s_apb_penable);
   a_select_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_apb_psel, s_apb_penable}));
+  assert property (@(posedge clk) disable iff (!checking) !$isunknown({s_apb_psel, s_apb_penable}));
 
   // slave responses
   a_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready);
+  assert property (@(posedge clk) disable iff (!checking) s_apb_pready);
   a_error_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> apb_access);
+  assert property (@(posedge clk) disable iff (!checking) s_apb_pslverr |-> apb_access);
   a_unmapped_error :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !reg_mapped |-> s_apb_pslverr);
+  assert property (@(posedge clk) disable iff (!checking) apb_access && !reg_mapped |-> s_apb_pslverr);
   a_read_mapped_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    apb_access && !s_apb_pwrite && reg_mapped |-> !s_apb_pslverr);
   a_read_known :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !s_apb_pwrite |-> !$isunknown(
-      {s_apb_prdata, s_apb_pslverr}
-  ));
+  assert property (@(posedge clk) disable iff (!checking) apb_read_access |-> read_known);
 
   // lock
   a_lock_holds :
-  assert property (@(posedge clk) $past(rst_n) && $past(lock_reg) |-> lock_reg);
+  assert property (@(posedge clk) past_ok && $past(lock_reg) |-> lock_reg);
   a_locked_write_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    apb_access && s_apb_pwrite && lock_reg && reg_lockable |-> s_apb_pslverr);
   a_locked_shadow_stable :
-  assert property (@(posedge clk) $past(rst_n) && rst_n && $past(lock_reg) |-> $stable(map_shadow));
+  assert property (@(posedge clk) past_ok && $past(lock_reg) |-> $stable(map_shadow));
 
   // apply only after quiescence, and the active map is always valid
   a_map_apply_quiescent :
-  assert property (@(posedge clk) disable iff (!rst_n) map_apply_reg |-> $past(
-      quiescent
-  ) && $past(
-      map_pending_reg
-  ));
+  assert property (@(posedge clk) disable iff (!checking)
+                   map_apply_reg |-> quiescent_prev && map_pending_prev);
   a_timing_apply_quiescent :
-  assert property (@(posedge clk) disable iff (!rst_n) timing_apply_reg |-> $past(
-      quiescent
-  ) && $past(
-      timing_pending_reg
-  ));
+  assert property (@(posedge clk) disable iff (!checking)
+                   timing_apply_reg |-> quiescent_prev && timing_pending_prev);
   a_map_changes_on_apply :
-  assert property (@(posedge clk) $past(
-      rst_n
-  ) && rst_n && $changed(
-      map_active
-  ) |-> $past(
-      map_apply_reg
-  ));
+  assert property (@(posedge clk) past_ok && $changed(map_active) |-> $past(map_apply_reg));
   a_timing_changes_on_apply :
-  assert property (@(posedge clk) $past(
-      rst_n
-  ) && rst_n && $changed(
-      timing_active
-  ) |-> $past(
-      timing_apply_reg
-  ));
+  assert property (@(posedge clk) past_ok && $changed(timing_active) |-> $past(timing_apply_reg));
   a_active_map_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) active_map_valid);
+  assert property (@(posedge clk) disable iff (!checking) active_map_valid);
+  a_active_timing_valid :
+  assert property (@(posedge clk) disable iff (!checking) active_timing_valid);
   a_pending_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    map_pending_reg || map_apply_reg || timing_pending_reg || timing_apply_reg
                    |-> apply_pending);
   a_refused_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      map_refused_reg
-  ) || $rose(
-      timing_refused_reg
-  ) |-> irq_status_reg[4]);
+  assert property (@(posedge clk) disable iff (!checking) refused_rose |-> irq_status_reg[4]);
 
   // interrupt line
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & ~irq_mask_reg));
+  assert property (@(posedge clk) disable iff (!checking) irq == |(irq_status_reg & ~irq_mask_reg));
 
   // counters step by at most one, saturate and change otherwise only when cleared
-  logic rst_n_prev;
-
-  always_ff @(posedge clk) rst_n_prev <= rst_n;
-
   for (genvar c = 0; c < 6; c++) begin : g_count
     logic [31:0] count;
     logic [31:0] count_prev;
@@ -219,14 +242,13 @@ module lh_csr_chk (
     end
 
     a_saturate :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+    assert property (@(posedge clk) disable iff (!past_ok)
                      count_prev == 32'hFFFF_FFFF && !clear_prev |-> count == 32'hFFFF_FFFF);
     a_step :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
+    assert property (@(posedge clk) disable iff (!past_ok)
                      !clear_prev |-> count == count_prev || count == count_prev + 32'd1);
     a_clear :
-    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_prev)
-                     clear_prev |-> count <= 32'd1);
+    assert property (@(posedge clk) disable iff (!past_ok) clear_prev |-> count <= 32'd1);
   end
 
 endmodule

@@ -85,39 +85,47 @@ module lh_map_chk (
     return d;
   endfunction
 
-  decode_t expect_d1;
-  decode_t expect_d2;
-  logic [1:0] reset_age;
+  decode_t       expect_d1;
+  decode_t       expect_d2;
+  logic    [1:0] reset_age;
+  logic          seen_reset = 1'b0;
+  logic          checking;
+  logic          in_valid_d1;
+  logic          in_valid_d2;
+  logic          out_known;
 
   always_ff @(posedge clk) begin
-    expect_d1 <= decode(in_line, cfg_row_bits, cfg_two_ranks, cfg_xor);
-    expect_d2 <= expect_d1;
+    expect_d1   <= decode(in_line, cfg_row_bits, cfg_two_ranks, cfg_xor);
+    expect_d2   <= expect_d1;
+    in_valid_d1 <= in_valid;
+    in_valid_d2 <= in_valid_d1;
+    if (!rst_n) seen_reset <= 1'b1;
     if (!rst_n) reset_age <= '0;
     else if (reset_age != 2'd3) reset_age <= reset_age + 2'd1;
   end
 
+  assign checking  = rst_n && seen_reset;
+  assign out_known = !$isunknown({out_decerr, out_sub, out_addr});
+
   // fixed latency of two cycles
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> ##1 out_valid);
+  assert property (@(posedge clk) disable iff (!checking) in_valid |=> ##1 out_valid);
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_age < 2'd2) out_valid |-> $past(
-      in_valid, 2
-  ));
+  assert property (@(posedge clk) disable iff (!checking || reset_age < 2'd2)
+                   out_valid |-> in_valid_d2);
   a_quiet_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) reset_age < 2'd2 |-> !out_valid);
+  assert property (@(posedge clk) disable iff (!checking) reset_age < 2'd2 |-> !out_valid);
 
   // outputs of a valid map match the reference decode
   a_decerr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    out_valid && expect_d2.valid_cfg |-> out_decerr == expect_d2.decerr);
   a_decode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    out_valid && expect_d2.valid_cfg && !expect_d2.decerr |->
                    out_addr == expect_d2.addr && out_sub == expect_d2.sub);
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
-      {out_decerr, out_sub, out_addr}
-  ));
+  assert property (@(posedge clk) disable iff (!checking) out_valid |-> out_known);
 
 endmodule
 

@@ -336,6 +336,10 @@ module tb_lh_csr;
 
   function automatic logic timing_valid();
     logic [31:0] lat = mirror[off("LAT")];
+    logic [31:0] ref_ctrl = mirror[off("REF_CTRL")];
+    logic fgr = (ref_ctrl & field("LH_REF_CTRL_FGR")) != 0;
+    logic sb_en = (ref_ctrl & field("LH_REF_CTRL_SB_EN")) != 0;
+    int limit = fgr ? 8 : 4;
     foreach (timing_names[i]) begin
       if ((mirror[timing_names[i]] & reg_mask[timing_names[i]]) == 0) return 1'b0;
     end
@@ -343,6 +347,10 @@ module tb_lh_csr;
     if ((mirror[off("T_REFI2")] & 32'hffff) < 64) return 1'b0;
     if (lat[5:0] < 2) return 1'b0;
     if (lat[13:8] < 4) return 1'b0;
+    if (ref_ctrl[7:4] < 1 || ref_ctrl[7:4] > limit) return 1'b0;
+    if (ref_ctrl[11:8] < 1 || ref_ctrl[11:8] > limit) return 1'b0;
+    if (fgr && sb_en && (mirror[off("T_REFI2")] & 32'hffff) < 4 * (mirror[off("T_RFCSB")] & 32'h3ff))
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -557,7 +565,6 @@ module tb_lh_csr;
   endtask
 
   task automatic test_ctrl_status();
-    logic [31:0] status;
     for (int n = 0; n < 12; n++) begin
       init_done = Sub'(rand64());
       quiescent = 1'(rand64());
@@ -575,8 +582,6 @@ module tb_lh_csr;
 
   // random event pulses, then counters and interrupt status
   task automatic test_events();
-    int count[string];
-    logic [31:0] value;
     string ce[2] = '{"ECC_CE0", "ECC_CE1"};
     string ue[2] = '{"ECC_UE0", "ECC_UE1"};
     string phy[2] = '{"PHY_ERR0", "PHY_ERR1"};
@@ -673,24 +678,54 @@ module tb_lh_csr;
   endtask
 
   task automatic write_random_timing(input logic make_valid);
-    int broken = int'(rand_below(timing_names.size() + 3));
+    int value[int];
+    int count = timing_names.size();
+    int broken = int'(rand_below(count + 6));
     int rl = int'(rand_range(2, 63));
     int wl = int'(rand_range(4, 63));
+    int fgr = int'(rand_below(2));
+    int sb_en = int'(rand_below(2));
+    int limit = fgr != 0 ? 8 : 4;
+    int postpone = int'(rand_range(1, limit));
+    int pullin = int'(rand_range(1, limit));
+    int refi2 = off("T_REFI2");
+    int rfcsb = off("T_RFCSB");
+
+    // a valid set first
     foreach (timing_names[i]) begin
       int addr = timing_names[i];
       int high = int'(reg_mask[addr]);
-      int low = addr == off("T_REFI") || addr == off("T_REFI2") ? 64 : 1;
-      int value = rand_below(2) != 0 ? int'(rand_range(low, low + 40)) : int'(rand_range(low, high));
-      if (!make_valid && broken == i) value = int'(rand_below(low));
-      write_mirrored(addr, value);
+      int low = addr == off("T_REFI") || addr == refi2 ? 64 : 1;
+      value[addr] = rand_below(2) != 0 ? int'(rand_range(low, low + 40)) : int'(rand_range(low, high));
     end
-    if (!make_valid && broken == timing_names.size()) rl = int'(rand_below(2));
-    if (!make_valid && broken == timing_names.size() + 1) wl = int'(rand_below(4));
-    if (!make_valid && broken == timing_names.size() + 2) write_mirrored(off("T_REFI2"), rand_below(64));
+    if (fgr != 0 && sb_en != 0 && value[refi2] < 4 * value[rfcsb])
+      value[refi2] = 4 * value[rfcsb] + int'(rand_below(40));
+
+    // then break one rule
+    if (!make_valid) begin
+      if (broken < count) begin
+        value[timing_names[broken]] = int'(rand_below(timing_names[broken] == off("T_REFI") ||
+                                                      timing_names[broken] == refi2 ? 64 : 1));
+      end else begin
+        case (broken - count)
+          0: rl = int'(rand_below(2));
+          1: wl = int'(rand_below(4));
+          2: postpone = rand_below(2) != 0 ? 0 : int'(rand_range(limit + 1, 15));
+          3: pullin = rand_below(2) != 0 ? 0 : int'(rand_range(limit + 1, 15));
+          default: begin
+            fgr = 1;
+            sb_en = 1;
+            limit = 8;
+            value[rfcsb] = int'(rand_range(17, 1023));
+            value[refi2] = int'(rand_range(64, 4 * value[rfcsb] - 1));
+          end
+        endcase
+      end
+    end
+
+    foreach (value[addr]) write_mirrored(addr, value[addr]);
     write_mirrored(off("LAT"), lh_csr_pack_lat(rl, wl));
-    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(int'(rand_below(2)), int'(rand_below(2)),
-                                                         int'(rand_range(1, 4)),
-                                                         int'(rand_range(1, 4))));
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(fgr, sb_en, postpone, pullin));
     if (timing_valid() !== make_valid) $fatal(1, "testbench timing validity is wrong");
   endtask
 
@@ -790,6 +825,64 @@ module tb_lh_csr;
     check_all_regs("apply of nothing");
   endtask
 
+  // the timing rule at its bounds, every value at its minimum and then one below it
+  task automatic write_minimum_timing();
+    foreach (timing_names[i]) write_mirrored(timing_names[i], 1);
+    write_mirrored(off("T_REFI"), 64);
+    write_mirrored(off("T_REFI2"), 64);
+    write_mirrored(off("LAT"), lh_csr_pack_lat(2, 4));
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, 1, 1, 1));
+  endtask
+
+  // one apply of the minimum set with some registers changed
+  task automatic apply_timing_case(input string name[$], input int value[$]);
+    write_minimum_timing();
+    foreach (name[i]) write_mirrored(off(name[i]), value[i]);
+    apply_already_quiescent(1'b0, 1'b1);
+  endtask
+
+  task automatic test_timing_bounds();
+    string names[$];
+    write_minimum_timing();
+    apply_when_quiescent(1'b0, 1'b1, 1'b0);
+    foreach (timing_names[i]) names.push_back(reg_name[timing_names[i]]);
+    foreach (names[i]) begin
+      write_minimum_timing();
+      write_mirrored(off(names[i]), names[i] == "T_REFI" || names[i] == "T_REFI2" ? 63 : 0);
+      apply_already_quiescent(1'b0, 1'b1);
+    end
+    apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(1, 4)});
+    apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(2, 3)});
+
+    // postponement and pull-in limits in both refresh modes
+    for (int fgr = 0; fgr < 2; fgr++) begin
+      int limit = fgr != 0 ? 8 : 4;
+      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 0, limit, limit)});
+      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 0, limit + 1, 1)});
+      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 0, 1, limit + 1)});
+      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 1, 0, 1)});
+      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 1, 1, 0)});
+    end
+
+    // four same-bank refreshes per interval, only with same-bank refresh on
+    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{16, 64});
+    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{17, 64});
+    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{1023, 4092});
+    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{1023, 4091});
+    apply_timing_case('{"T_RFCSB", "T_REFI2", "REF_CTRL"}, '{1023, 64, lh_csr_pack_ref_ctrl(1, 0, 1, 1)});
+    apply_timing_case('{"T_RFCSB", "T_REFI2", "REF_CTRL"}, '{1023, 64, lh_csr_pack_ref_ctrl(0, 1, 1, 1)});
+    write_minimum_timing();
+    apply_already_quiescent(1'b0, 1'b1);
+
+    // maximum delays and latencies with the shortest intervals that allow them
+    foreach (timing_names[i]) write_mirrored(timing_names[i], reg_mask[timing_names[i]]);
+    write_mirrored(off("T_REFI"), 64);
+    write_mirrored(off("T_REFI2"), 4 * reg_mask[off("T_RFCSB")]);
+    write_mirrored(off("LAT"), lh_csr_pack_lat(63, 63));
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, 1, 8, 8));
+    apply_when_quiescent(1'b0, 1'b1, 1'b0);
+  endtask
+
   task automatic test_lock();
     write_mirrored(off("LOCK"), '0);
     check_reg(off("LOCK"), '0, "lock written with 0");
@@ -836,6 +929,9 @@ module tb_lh_csr;
   endtask
 
   initial begin
+    int seed;
+
+    if ($value$plusargs("seed=%d", seed)) rng_state ^= 64'(seed) * 64'h9e37_79b9_7f4a_7c15;
     s_apb_psel = 1'b0;
     s_apb_penable = 1'b0;
     s_apb_pwrite = 1'b0;
@@ -868,6 +964,7 @@ module tb_lh_csr;
     test_ctrl_status();
     test_events();
     test_apply();
+    test_timing_bounds();
     test_random();
     test_lock();
 

@@ -19,6 +19,10 @@ module tb_lh_map;
     input int xor3
   );
   import "DPI-C" function longint lh_map_dpi_capacity();
+  import "DPI-C" function longint lh_map_dpi_encode(
+    input int sub,
+    input int addr
+  );
   import "DPI-C" function void lh_map_dpi_decode(
     input longint line,
     output int sub,
@@ -146,6 +150,9 @@ module tb_lh_map;
                        hist_line[0], cfg_row_bits, cfg_two_ranks, out_decerr, exp_decerr[0]));
       end else if (exp_decerr == 0) begin
         lines_checked++;
+        // the model itself must map in-range lines one to one
+        if (lh_map_dpi_encode(exp_sub, exp_addr) != longint'(hist_line[0]))
+          fail($sformatf("model does not invert line %h", hist_line[0]));
         if (out_sub !== exp_sub[0] || out_addr !== exp_addr[`LH_A_W-1:0]) begin
           fail($sformatf({"cycle %0d: line %h rows %0d ranks %b xor %h: sub %b addr %h, ",
                           "expected sub %b addr %h"}, cycles, hist_line[0], cfg_row_bits,
@@ -264,7 +271,9 @@ module tb_lh_map;
 
   initial begin
     logic [15:0] mask[7];
+    int seed;
 
+    if ($value$plusargs("seed=%d", seed)) rng_state ^= 64'(seed) * 64'h9e37_79b9_7f4a_7c15;
     hist_valid[0] = 1'b0;
     hist_valid[1] = 1'b0;
     hist_line[0] = '0;
