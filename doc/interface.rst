@@ -228,7 +228,8 @@ init done. No command reaches a DRAM before its initialization is done.
 Clearing ``CTRL.ENABLE`` stops every port from accepting a new AR or AW.
 Transactions already accepted complete, and W beats of accepted write bursts are
 still taken. A port takes W beats only for a write burst whose AW it has
-accepted, so WREADY stays low while no accepted burst waits for data.
+accepted in an earlier cycle, so WREADY stays low while no accepted burst waits
+for data.
 
 Every clock-gate enable is held high while ``rst_n`` is low, so a reset reaches
 every flop of a gated group. This is why reset must last 16 cycles.
@@ -329,7 +330,8 @@ Exclusive accesses (AxLOCK set) are normal accesses and get OKAY, never EXOKAY.
 Quality of service
 ~~~~~~~~~~~~~~~~~~
 
-Each request takes a two-bit class from ``QOS_MAP`` indexed by its AxQOS. A
+Each request takes a two-bit class from ``QOS_MAP`` indexed by its AxQOS, as
+``QOS_MAP`` stands at the AR or AW handshake. A
 higher class is preferred when line requests enter a subchannel and when column
 commands are picked. Neither choice starves a lower class: a request that waits
 at the head of its port's queue for ``INS_AGE_CAP`` cycles is inserted next,

@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked from the requirements and the plan alone. They worked concrete cases
+through it and reported the faults that they could show. A second reading of
+the plan added the cases numbered R1 to R6. Each row gives the failing case,
+its severity, the fix, and the test or run that covers it. A test named in a
+row that is marked planned belongs to a unit that is not built yet, and the
+rule it checks is already in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - A port's ROB bank is full of ID A lines whose first line is late. A
+       younger two-line burst of ID B gets a slot for its first line in the
+       other bank, R starts it, and its second line never gets a slot, so R
+       hangs in mid-burst.
+     - hang
+     - R starts a burst only when all its lines hold ROB slots, except the
+       port's oldest undelivered burst.
+     - ``lh_axi_rob_deadlock``
+   * - 2
+     - Row and column pickers read the same registered readiness, so a PRE to
+       a bank and an RD to its open row issue in one cycle, or two CAS to one
+       bank group issue one cycle apart under a two-cycle tCCD_L.
+     - data corruption, timing violation
+     - Readiness is masked by the commands in the issue register, and a
+       registered closing bit masks CAS before a PRE issues.
+     - planned: ``top_random`` and ``top_seq_bw`` with the device model's
+       timing check
+   * - 3
+     - A refresh at its postponement bound needs its banks precharged, but
+       demand ACTs keep opening them, so the refresh interval is exceeded.
+     - data corruption
+     - The target banks of a refresh at its bound take no ACT until it
+       issues.
+     - planned: ``top_refresh`` with the device model's interval check
+   * - 4
+     - Three high-class ports keep their queues full and a low-class read is
+       never inserted.
+     - hang
+     - A VOQ head older than the insertion age cap wins, and the starvation
+       bound covers VOQ head to issue.
+     - planned: ``top_qos_starve``
+   * - 5
+     - Reset and every tracker or map apply made all sub-banks HEAVY, so
+       benign traffic was sampled and mitigated.
+     - missed target
+     - Reset starts LIGHT. Only self-refresh exit, map apply, parity error and
+       an apply that weakens protection make sub-banks HEAVY.
+     - planned with the tracker
+   * - 6
+     - The spill count kept rising in HEAVY, every ACT triggered once it
+       reached T, and mitigation ACTs triggered more mitigation.
+     - hang, security hole
+     - The spill count saturates at L, and L must be at most T/2.
+     - planned with the tracker
+   * - 7
+     - At blast radius 2, a mitigation's own ACTs trigger further victims and
+       overflow a queue of depth 4.
+     - security hole, hang
+     - The entry in service widens its victim range for triggers raised by
+       its own ACTs.
+     - planned with the mitigation queues
+   * - 8
+     - A PHY return one cycle late makes every later read take the previous
+       read's data with OKAY, and a merge read would corrupt DRAM.
+     - data corruption
+     - On any PHY read error every read in flight completes as uncorrectable,
+       returns are discarded until the window drains, and reads resume.
+     - planned: ``top_phy_err``
+   * - 9
+     - A write that leaves the queue without a CAS (dropped partial write or
+       scrub write) never wakes the read that waits on it.
+     - hang
+     - A dropped write releases its dependents and urgency as its CAS would.
+     - ordering model (``make model``), planned: ``top_ue``
+   * - 10
+     - After a reset in mid-traffic during tRFC or self-refresh, an AR in the
+       first cycle after reset issues an ACT inside tRFC or to a DRAM in
+       self-refresh.
+     - data corruption
+     - Ports stay not ready until init done and the enable bit, and reset
+       implies DRAM reinitialization.
+     - ``lh_axi_reset``, planned: ``top_reset``
+   * - 11
+     - Same-bank refresh credits at the tREFI rate and a window of half a
+       sweep let a victim interval span three tracker windows.
+     - security hole, data retention
+     - Credits every tREFI2 in fine-granularity mode, REFsb only in that
+       mode, and a window of one full sweep.
+     - planned: ``top_refresh`` in both modes
+   * - 12
+     - One port writing new rows of one bank fills the write queue, write
+       mode never ends, and a benign port keeps about 17% of its bandwidth.
+     - missed target
+     - Per-port occupancy caps, and write mode also ends when no queued write
+       can issue while reads wait.
+     - planned: benign-port bandwidth test with a writing attacker
+   * - R1
+     - Port 0 reads line A twice with one ID, first at a low class and then
+       at a high class. A write from port 1 is inserted after both. The
+       high-class read issues first and sees old data, the write issues, and
+       the low-class read sees new data, so the master sees the line go
+       backwards.
+     - data corruption (ordering)
+     - Reads to one line issue in insertion order, and an older read that
+       holds back a younger one takes its class (ordering rule 6).
+     - ordering model, planned: top-level same-ID test
+   * - R2
+     - An urgent partial write forces write mode, but its merge read cannot
+       issue while full-line writes from other ports keep restarting the
+       write-to-read turnaround, so it and the read behind it wait as long
+       as the writes continue.
+     - hang
+     - Until its merge data returns, the urgency of a partial write applies
+       to its merge read and holds read mode. Only then does it force write
+       mode (ordering rule 4).
+     - planned: top-level partial-write urgency test
+   * - R3
+     - A single writing port can hold at most half the write queue, which is
+       below the high watermark. With reads always present and no urgent
+       write, write mode never starts, the WDB fills and the port stops.
+     - hang
+     - A write past the age cap starts write mode, a read past it ends write
+       mode, and both waiting alternate in bounded runs.
+     - planned: top-level single-writer test
+   * - R4
+     - A reset while a subchannel is idle and gated leaves its gated flops
+       unclocked, so the tracker keeps old state after reset.
+     - data corruption, security hole
+     - The active reset is ORed into every clock-gate enable, and reset must
+       last 16 cycles.
+     - planned with the power manager: reset of an idle, gated subchannel
+   * - R5
+     - The sampling LFSR steps one bit per ACT, so after a sample the next
+       ACT is sampled with probability near one half. Samples come in runs,
+       and the heavy-mode escape probability for 2,048 ACTs to one row is
+       about e^-4 instead of e^-8.
+     - security hole
+     - The LFSR advances 32 steps per tracked ACT through a fixed XOR matrix,
+       in the RTL and the C model alike.
+     - planned with the tracker: heavy-mode escape test with consecutive
+       ACTs to one row
+   * - R6
+     - Mitigation ACTs are sampled in heavy mode, so a sampled victim widens
+       the range again and mitigation can walk to the edge of the bank, and
+       no bound on mitigation time exists.
+     - hang, missed bound
+     - Mitigation ACTs are counted but never sampled. Their disturbance of the
+       next rows is included in the heavy-mode escape bound.
+     - planned with the tracker: formal completion bound
