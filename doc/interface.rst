@@ -89,20 +89,20 @@ rready             in     1
 APB4 slave port
 ~~~~~~~~~~~~~~~
 
-===============  =====  =====  ============================================
-signal           dir    width  notes
-===============  =====  =====  ============================================
-``s_apb_psel``    in     1
-``s_apb_penable`` in     1
-``s_apb_pwrite``  in     1
-``s_apb_paddr``   in     12     byte address, bits 1:0 ignored
-``s_apb_pwdata``  in     32
-``s_apb_pstrb``   in     4      a write with any strobe clear writes nothing
-``s_apb_pprot``   in     3      ignored
-``s_apb_prdata``  out    32
-``s_apb_pready``  out    1      always high (no wait states)
-``s_apb_pslverr`` out    1      see `Register access errors`_
-===============  =====  =====  ============================================
+===================  =====  =====  ============================================
+signal               dir    width  notes
+===================  =====  =====  ============================================
+``s_apb_psel``       in     1
+``s_apb_penable``    in     1
+``s_apb_pwrite``     in     1
+``s_apb_paddr``      in     12     byte address, bits 1:0 ignored
+``s_apb_pwdata``     in     32
+``s_apb_pstrb``      in     4      a write with any strobe clear writes nothing
+``s_apb_pprot``      in     3      ignored
+``s_apb_prdata``     out    32
+``s_apb_pready``     out    1      always high (no wait states)
+``s_apb_pslverr``    out    1      see `Register access errors`_
+===================  =====  =====  ============================================
 
 PHY interface
 ~~~~~~~~~~~~~
@@ -341,7 +341,7 @@ ahead of every younger entry.
 Each port may hold at most ``PORT_CAP.RD`` entries of a subchannel's read queue
 and ``PORT_CAP.WR`` entries of its write queue. A port with its bit set in
 ``THROTTLE.FORCE`` admits at most one line request, read or write, per
-``THROTTLE.INTERVAL`` cycles, counted where the port splits bursts into line
+``THROTTLE.INTERVAL`` cycles (an interval of 0 acts as 1), counted where the port splits bursts into line
 requests.
 
 Address map
@@ -480,31 +480,31 @@ between a first command in cycle a and a second command in cycle b is met when
 b - a is at least N. The reset values are the test configuration of
 `Test configuration`_.
 
-=======  ==========  ======  =================================================  =====
-offset   name        width   constraint                                        reset
-=======  ==========  ======  =================================================  =====
-0x080    T_RCD       8       ACT to RD, RDA, WR, WRA of the bank               5
-0x084    T_RP        8       PRE to ACT of the bank, PREAB to ACT of the rank  6
-0x088    T_RAS       8       ACT to PRE of the bank                            11
-0x08C    T_RC        8       ACT to ACT of the bank                            16
-0x090    T_RRD_S     8       ACT to ACT, same rank, other bank group           1
-0x094    T_RRD_L     8       ACT to ACT, same rank and bank group              2
-0x098    T_CCD_S     8       CAS to CAS of one type, same rank, other group    1
-0x09C    T_CCD_L     8       CAS to CAS of one type, same rank and group       2
-0x0A0    T_FAW       8       first to fifth ACT of a rank                      4
-0x0A4    T_WTR_S     8       WR to RD, same rank, other bank group             7
-0x0A8    T_WTR_L     8       WR to RD, same rank and bank group                10
-0x0AC    T_RTW       8       RD to WR, any rank                                2
-0x0B0    T_RTP       8       RD to PRE of the bank                             3
-0x0B4    T_WR        8       WR to PRE of the bank                             17
-0x0B8    T_RANK      8       CAS to CAS of another rank                        2
-0x0BC    T_RFC1      10      REFAB to ACT or refresh of the rank               95
-0x0C0    T_RFCSB     10      REFSB to ACT of a refreshed bank, and to REFSB    42
-0x0C4    T_REFI      16      refresh interval, normal mode                     1248
-0x0C8    T_REFI2     16      refresh interval, fine-granularity mode           624
-0x0CC    REF_CTRL    -       0 FGR, 1 SB_EN, 7:4 POSTPONE, 11:8 PULLIN          0x443
-0x0D0    LAT         -       5:0 RL, 13:8 WL                                   0x80A
-=======  ==========  ======  =================================================  =====
+======  ========  =====  ================================================  =====
+offset  name      width  constraint                                        reset
+======  ========  =====  ================================================  =====
+0x080   T_RCD     8      ACT to RD, RDA, WR, WRA of the bank               5
+0x084   T_RP      8      PRE to ACT of the bank, PREAB to ACT of the rank  6
+0x088   T_RAS     8      ACT to PRE of the bank                            11
+0x08C   T_RC      8      ACT to ACT of the bank                            16
+0x090   T_RRD_S   8      ACT to ACT, same rank, other bank group           1
+0x094   T_RRD_L   8      ACT to ACT, same rank and bank group              2
+0x098   T_CCD_S   8      CAS to CAS of one type, same rank, other group    1
+0x09C   T_CCD_L   8      CAS to CAS of one type, same rank and group       2
+0x0A0   T_FAW     8      first to fifth ACT of a rank                      4
+0x0A4   T_WTR_S   8      WR to RD, same rank, other bank group             7
+0x0A8   T_WTR_L   8      WR to RD, same rank and bank group                10
+0x0AC   T_RTW     8      RD to WR, any rank                                2
+0x0B0   T_RTP     8      RD to PRE of the bank                             3
+0x0B4   T_WR      8      WR to PRE of the bank                             17
+0x0B8   T_RANK    8      CAS to CAS of another rank                        2
+0x0BC   T_RFC1    10     REFAB to ACT or refresh of the rank               95
+0x0C0   T_RFCSB   10     REFSB to ACT of a refreshed bank, and to REFSB    42
+0x0C4   T_REFI    16     refresh interval, normal mode                     1248
+0x0C8   T_REFI2   16     refresh interval, fine-granularity mode           624
+0x0CC   REF_CTRL  -      0 FGR, 1 SB_EN, 7:4 POSTPONE, 11:8 PULLIN         0x443
+0x0D0   LAT       -      5:0 RL, 13:8 WL                                   0x80A
+======  ========  =====  ================================================  =====
 
 An auto-precharge (RDA, WRA) precharges the bank as a PRE would in the cycle
 the ``T_RTP`` or ``T_WR`` constraint allows, so the next ACT to the bank needs
