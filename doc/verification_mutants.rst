@@ -76,7 +76,11 @@ table is committed.
 Running
 -------
 
-``scripts/mutants.sh run [ID...]`` runs the given rows, or every row. It first
+``scripts/mutants.sh run [ID...]`` runs the given rows, or every row. A
+mutated copy is first elaborated by slang as the whole design, and a mutant
+that slang rejects (an out-of-range select, for example) does not build, even
+where Verilator would accept it with a warning. Loop headers are never drawn
+for that reason. It first
 builds and runs each named test on the unchanged RTL. A row whose test fails
 there is reported ``BASEFAIL``, because a kill would then mean nothing. Rows run
 two at a time (``MUTANT_JOBS``), and a simulation that runs past
@@ -85,9 +89,11 @@ two at a time (``MUTANT_JOBS``), and a simulation that runs past
 ==========  ============================================================  ========
 result      meaning                                                       CI
 ==========  ============================================================  ========
-KILLED      the test failed, including by its cycle watchdog or timeout   pass
+KILLED      the test failed, including by its cycle watchdog              pass
+TIMEOUT     the simulation ran past the wall-clock limit, no kill         fail
 SURVIVED    the test passed                                               fail
-NOBUILD     the mutant does not build, so the row leaves the table        note
+NOBUILD     the mutant is not legal Verilog or does not build, so the     note
+            row leaves the table
 GONE        the line no longer holds the old text, so the row leaves      note
 BASEFAIL    the test fails without the mutant                             fail
 NOTEST      no ``test-NAME`` target exists                                fail

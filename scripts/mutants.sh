@@ -1,0 +1,289 @@
+#!/bin/bash
+# one-line rtl mutants: draw rows into the table, run them against their tests
+set -u
+cd "$(dirname "$0")/.." || exit 2
+
+TABLE=dv/mutants/table.tsv
+UNITS=dv/mutants/units.txt
+WAIVERS=dv/mutants/waivers.tsv
+WORK=${MUTANT_WORK:-build/mutants}
+JOBS=${MUTANT_JOBS:-2}
+TIMEOUT=${MUTANT_TIMEOUT:-300}
+HEADER=$'id\tunit\tfile\tline\tkind\told\tnew\ttest'
+
+die() {
+  echo "mutants: $*" >&2
+  exit 2
+}
+
+# fixed operator list, the first operator found in the code part of the line wins
+mutate() {
+  LINE="$1" perl -e '
+    my $line = $ENV{LINE};
+    my ($code, $comment) = ($line, "");
+    ($code, $comment) = ($1, $2) if $line =~ m{^(.*?)(//.*)$};
+    my @ops = (
+      [qr/==/, "!="],
+      [qr/!=/, "=="],
+      [qr/&&/, "||"],
+      [qr/\|\|/, "&&"],
+      [qr/(?<![<>=!])<(?![<=])/, "<="],
+      [qr/(?<![<>=-])>(?![>=])/, ">="],
+      [qr/\+ 1(?![\w\x27])/, "+ 2"],
+      [qr/- 1(?![\w\x27])/, "- 0"],
+      [qr/1\x27b1/, "1\x27b0"],
+      [qr/1\x27b0/, "1\x27b1"],
+      [qr/~/, ""],
+      [qr/!(?!=)/, ""],
+      [qr/(?<![&~])&(?!&)/, "|"],
+      [qr/(?<![|~])\|(?!\|)/, "&"],
+      [qr/(?<!~)\^(?!~)/, "|"],
+    );
+    for my $op (@ops) {
+      my ($re, $to) = @$op;
+      if ($code =~ s/$re/$to/) {
+        print $code . $comment;
+        exit 0;
+      }
+    }
+    # condition swap of a simple ternary
+    if ($code =~ s/\?\s*([^?:;\[\]()]+?)\s*:\s*([^?:;\[\]()]+?)\s*([;)])/? $2 : $1$3/ && $1 ne $2) {
+      print $code . $comment;
+      exit 0;
+    }
+    exit 1;
+  '
+}
+
+# control: a condition, a select, or an assignment to a control-like name
+kind_of() {
+  LINE="$1" perl -e '
+    my $code = $ENV{LINE};
+    $code =~ s{//.*$}{};
+    my $names = qr/(valid|ready|state|enable|_en\b|full|empty|count|ptr|grant|sel|busy|pending|urgent|mode|credit|age|stall|hit|match|req|ack|done|last|first|err|lock|apply|idle|wait|dep)/;
+    if ($code =~ /\b(if|case[xz]?|while|for)\b/ || $code =~ /\?/) { print "control"; exit; }
+    if ($code =~ /^\s*(?:assign\s+)?([A-Za-z_]\w*)/ && $1 =~ $names) { print "control"; exit; }
+    print "data";
+  '
+}
+
+# lines worth a mutant: code with an operator, no declaration, port, directive or comment alone
+# lines outside inactive `ifdef branches (MUTANT_DEFINES lists the active macros)
+candidates() {
+  MUTANT_DEFINES=${MUTANT_DEFINES:-} perl -ne '
+    BEGIN { %on = map { $_ => 1 } split " ", $ENV{MUTANT_DEFINES}; @live = (1); }
+    if (/^\s*`(ifdef|ifndef)\s+(\w+)/) {
+      my $taken = ($1 eq "ifdef") ? exists $on{$2} : !exists $on{$2};
+      push @live, $live[-1] && $taken;
+      push @taken, $taken;
+      next;
+    }
+    if (/^\s*`else\b/) { $t = pop @taken; pop @live; push @live, $live[-1] && !$t; push @taken, 1; next; }
+    if (/^\s*`endif\b/) { pop @live; pop @taken; next; }
+    next unless $live[-1];
+    next if /\t/ || /^\s*$/ || m{^\s*//} || /^\s*`/;
+    next if /^\s*(endmodule|module|generate|endgenerate|begin|end|else|endcase|default)\b[^=]*$/;
+    next if /^\s*(input|output|inout)\b/;
+    # loop headers give out-of-range selects, which do not build
+    next if /^\s*for\s*\(/;
+    next if /^\s*(reg|wire|integer|genvar|parameter|localparam)\b[^=]*$/;
+    print "$ARGV\t$.\n";
+  } continue { if (eof) { close ARGV; @live = (1); @taken = (); }' "$@"
+}
+
+next_id() {
+  local last
+  last=$(tail -n +2 "$TABLE" | cut -f1 | sed 's/^m//' | sort -n | tail -1)
+  printf "m%03d" $((10#${last:-0} + 1))
+}
+
+cmd_draw() {
+  local unit=$1 count=$2 test=${3:-$1}
+  local files source want_control want_data got_control=0 got_data=0
+  [ -f "$TABLE" ] || printf '%s\n' "$HEADER" > "$TABLE"
+  # shellcheck disable=SC2206
+  files=(rtl/"$unit"*.v)
+  [ -e "${files[0]}" ] || die "no rtl/$unit*.v"
+
+  # the random source depends only on the unit, so a draw can be repeated
+  mkdir -p "$WORK"
+  source=$WORK/random.$unit
+  yes "$unit" | head -c 1M > "$source"
+  want_control=$(((count + 1) / 2))
+  want_data=$((count / 2))
+
+  local picked=() file line text new kind
+  while IFS=$'\t' read -r file line; do
+    if awk -F'\t' -v f="$file" -v n="$line" '$3 == f && $4 == n { found = 1 } END { exit !found }' "$TABLE"; then
+      continue
+    fi
+    text=$(sed -n "${line}p" "$file")
+    new=$(mutate "$text") || continue
+    [ "$new" != "$text" ] || continue
+    kind=$(kind_of "$text")
+    if [ "$kind" = control ] && [ $got_control -ge $want_control ]; then continue; fi
+    if [ "$kind" = data ] && [ $got_data -ge $want_data ]; then continue; fi
+    picked+=("$kind"$'\t'"$file"$'\t'"$line"$'\t'"$text"$'\t'"$new")
+    if [ "$kind" = control ]; then got_control=$((got_control + 1)); else got_data=$((got_data + 1)); fi
+    [ $((got_control + got_data)) -lt "$count" ] || break
+  done < <(candidates "${files[@]}" | shuf --random-source="$source")
+
+  # one kind ran out, so fill from the other
+  if [ $((got_control + got_data)) -lt "$count" ]; then
+    while IFS=$'\t' read -r file line; do
+      local row seen=0
+      for row in "${picked[@]}"; do
+        [ "$(cut -f2,3 <<< "$row")" = "$file"$'\t'"$line" ] && seen=1
+      done
+      [ $seen -eq 0 ] || continue
+      awk -F'\t' -v f="$file" -v n="$line" '$3 == f && $4 == n { found = 1 } END { exit !found }' "$TABLE" && continue
+      text=$(sed -n "${line}p" "$file")
+      new=$(mutate "$text") || continue
+      [ "$new" != "$text" ] || continue
+      picked+=("$(kind_of "$text")"$'\t'"$file"$'\t'"$line"$'\t'"$text"$'\t'"$new")
+      [ ${#picked[@]} -lt "$count" ] || break
+    done < <(candidates "${files[@]}" | shuf --random-source="$source")
+  fi
+
+  local row id
+  for row in "${picked[@]}"; do
+    id=$(next_id)
+    IFS=$'\t' read -r kind file line text new <<< "$row"
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$kind" "$text" "$new" "$test" >> "$TABLE"
+    echo "$id $kind $file:$line"
+  done
+  [ ${#picked[@]} -eq "$count" ] || echo "mutants: only ${#picked[@]} of $count lines in $unit" >&2
+}
+
+# build one test against an rtl folder and run it, prints PASS, FAIL or NOBUILD
+build_and_run() {
+  local test=$1 rtldir=$2 build=$3 log=$4 line bin args
+  line=$(make -n --no-print-directory BUILD="$build" RTLDIR="$rtldir" "test-$test" 2>/dev/null |
+    grep 'scripts/run_test.sh' | sed 's/^.*scripts\/run_test.sh/scripts\/run_test.sh/' | tail -1)
+  [ -n "$line" ] || { echo NOTEST; return; }
+  read -r _ _ bin args <<< "$line"
+  if ! make --no-print-directory BUILD="$build" RTLDIR="$rtldir" JOBS=1 "$bin" > "$log.build" 2>&1; then
+    echo NOBUILD
+    return
+  fi
+  # shellcheck disable=SC2086
+  timeout "$TIMEOUT" "$bin" $args > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q "^TEST FAILED" "$log"; then
+    echo PASS
+  elif [ $rc -eq 124 ]; then
+    echo TIMEOUT
+  else
+    echo FAIL
+  fi
+}
+
+# the unmutated rtl must pass the test, or a kill means nothing
+baseline() {
+  local test=$1 dir=$WORK/base/$test result
+  if [ -f "$dir/result" ]; then
+    cat "$dir/result"
+    return
+  fi
+  mkdir -p "$dir"
+  result=$(build_and_run "$test" rtl "$dir/build" "$dir/run.log")
+  echo "$result" > "$dir/result"
+  echo "$result"
+}
+
+run_one() {
+  local id=$1 row unit file line kind old new test dir result
+  row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$TABLE")
+  [ -n "$row" ] || { echo "$id UNKNOWN"; return; }
+  IFS=$'\t' read -r _ unit file line kind old new test <<< "$row"
+  dir=$WORK/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+
+  local copy=$dir/${file}
+  if [ "$(sed -n "${line}p" "$copy")" != "$old" ]; then
+    result=GONE
+  elif [ "$(baseline "$test")" != PASS ]; then
+    result=BASEFAIL
+  else
+    NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$copy" > "$copy.tmp" &&
+      mv "$copy.tmp" "$copy"
+    # a mutant that is not legal verilog (slang elaboration of the whole design) does not build
+    if ! slang -q --std 1364-2005 -I"$dir/rtl" --top lh_top \
+      $(sed "s|^rtl/|$dir/rtl/|" rtl/lh_top.f) > "$dir/slang.log" 2>&1; then
+      result=NOBUILD
+    else
+      case $(build_and_run "$test" "$dir/rtl" "$dir/build" "$dir/run.log") in
+      PASS) result=SURVIVED ;;
+      FAIL) result=KILLED ;;
+      TIMEOUT) result=TIMEOUT ;;
+      NOBUILD) result=NOBUILD ;;
+      *) result=NOTEST ;;
+      esac
+    fi
+  fi
+  echo "$result" > "$dir/result"
+  printf '%s %s %s %s:%s %s\n' "$id" "$result" "$kind" "$file" "$line" "$test"
+}
+
+cmd_run() {
+  local ids=("$@")
+  [ -f "$TABLE" ] || die "no $TABLE"
+  if [ ${#ids[@]} -eq 0 ]; then
+    mapfile -t ids < <(tail -n +2 "$TABLE" | cut -f1)
+  fi
+  [ ${#ids[@]} -gt 0 ] || { echo "no rows"; return 0; }
+  rm -rf "$WORK/base"
+
+  # baselines first, so parallel rows never build the same one
+  local test
+  for test in $(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE"; done | sort -u); do
+    echo "baseline $test $(baseline "$test")"
+  done
+  printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
+}
+
+cmd_ci() {
+  [ -f "$UNITS" ] || die "no $UNITS"
+  local ids id result bad=0
+  mapfile -t ids < <(awk -F'\t' 'NR == FNR { if ($0 !~ /^#/ && NF) units[$1] = 1; next }
+    FNR > 1 && ($2 in units) { print $1 }' "$UNITS" "$TABLE")
+  cmd_run "${ids[@]}"
+  for id in "${ids[@]}"; do
+    result=$(cat "$WORK/$id/result" 2>/dev/null || echo MISSING)
+    case $result in
+      KILLED) ;;
+      GONE | NOBUILD) echo "note: $id $result, the row leaves the table" ;;
+      SURVIVED)
+        if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$WAIVERS" 2>/dev/null; then
+          echo "waived: $id"
+        else
+          echo "survivor: $id"
+          bad=1
+        fi
+        ;;
+      *)
+        echo "error: $id $result"
+        bad=1
+        ;;
+    esac
+  done
+  [ $bad -eq 0 ]
+}
+
+case ${1:-} in
+  draw)
+    [ $# -ge 3 ] || die "usage: draw UNIT COUNT [TEST]"
+    cmd_draw "$2" "$3" "${4:-}"
+    ;;
+  run)
+    shift
+    cmd_run "$@"
+    ;;
+  one)
+    run_one "$2"
+    ;;
+  ci) cmd_ci ;;
+  *) die "usage: $0 draw UNIT COUNT [TEST] | run [ID...] | ci" ;;
+esac
