@@ -196,9 +196,11 @@ Column pick and write mode
 
 Column priority is: entries past the age cap, urgent writes, the higher class,
 row hits to a bank group other than the last CAS's, row hits, oldest. Write
-mode starts at the high watermark, when no read is queued, for an urgent write,
-or when a write has passed the age cap. It ends at the low watermark, when no
-queued write can issue while reads wait, or when a read has passed the age cap.
+mode starts at the high watermark, when no queued read is free to issue (none is
+queued, or every one waits on a write), for an urgent write, or when a write has
+passed the age cap. It ends at the low watermark, when no queued write has been
+ready for 16 cycles while a read is ready, or when a read has passed the age
+cap.
 When a read and a write are both past the age cap, the modes alternate in runs
 of at most ``RANK_RUN`` CAS commands. The column picker stays on one rank while
 it has ready CAS commands, and switches after ``RANK_RUN`` commands.

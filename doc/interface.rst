@@ -506,10 +506,10 @@ offset  name      width  constraint                                        reset
 0x0D0   LAT       -      5:0 RL, 13:8 WL                                   0x80A
 ======  ========  =====  ================================================  =====
 
-An auto-precharge (RDA, WRA) precharges the bank as a PRE would in the cycle
-the ``T_RTP`` or ``T_WR`` constraint allows, so the next ACT to the bank needs
-``T_RTP + T_RP`` cycles after an RDA and ``T_WR + T_RP`` after a WRA, and
-``T_RC`` after the previous ACT.
+An auto-precharge (RDA, WRA) precharges the bank as a PRE would in the first
+cycle that ``T_RTP`` or ``T_WR`` and ``T_RAS`` allow, so the next ACT to the
+bank needs ``T_RTP + T_RP`` cycles after an RDA, ``T_WR + T_RP`` after a WRA,
+and both ``T_RC`` and ``T_RAS + T_RP`` after the previous ACT.
 
 A REFAB needs every bank of its rank precharged for ``T_RP``. A REFSB needs the
 banks of its index in every bank group precharged for ``T_RP``.

@@ -1,0 +1,32 @@
+# subchannel back end against the device model, one build shared by every mode
+SUBCH_RTL = $(RTLDIR)/lh_subch.v $(wildcard $(RTLDIR)/lh_sched*.v) $(wildcard $(RTLDIR)/lh_bank*.v) \
+	$(RTLDIR)/lh_ref.v $(RTLDIR)/lh_phy.v $(wildcard $(RTLDIR)/lh_ecc*.v) \
+	$(RTLDIR)/lh_ram_1r1w.v $(RTLDIR)/lh_clock_gate.v $(RTLDIR)/lh_sync.v
+SUBCH_CHK = $(wildcard dv/chk/lh_sched_chk.sv dv/chk/lh_bank_chk.sv dv/chk/lh_ref_chk.sv \
+	dv/chk/lh_phy_chk.sv dv/chk/lh_ecc_chk.sv)
+SUBCH_SRC = dv/cmodel/lh_cmodel_mem.c dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv \
+	dv/tb/tb_lh_subch.sv $(SUBCH_CHK) $(SUBCH_RTL)
+
+$(eval $(call vtest,subch_random,tb_lh_subch,$(SUBCH_SRC),+mode=random +seed=31))
+
+# subch_mode(name, plusargs): a mode that runs the binary of subch_random
+define subch_mode
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/subch_random/Vtb_lh_subch
+	@mkdir -p $(BUILD)/$(1)
+	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/subch_random/Vtb_lh_subch +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(2)
+endef
+
+$(eval $(call subch_mode,subch_caps,+mode=caps +seed=32))
+$(eval $(call subch_mode,subch_closes,+mode=closes +seed=33))
+$(eval $(call subch_mode,subch_ref_ab,+mode=ref_ab +seed=34))
+$(eval $(call subch_mode,subch_ref_sb,+mode=ref_sb +seed=35))
+$(eval $(call subch_mode,subch_seq_bw,+mode=seq_bw +seed=36))
+$(eval $(call subch_mode,subch_rand_bw,+mode=rand_bw +seed=37))
+$(eval $(call subch_mode,subch_wm_exit,+mode=wm_exit +seed=38))
+$(eval $(call subch_mode,subch_pw_urgency,+mode=pw_urgency +seed=39))
+$(eval $(call subch_mode,subch_single_writer,+mode=single_writer +seed=40))
+$(eval $(call subch_mode,subch_urgency_pass,+mode=urgency_pass +seed=41))
+$(eval $(call subch_mode,subch_ue,+mode=ue +seed=42))
+$(eval $(call subch_mode,subch_phy_err,+mode=phy_err +seed=43))

@@ -1,0 +1,390 @@
+`include "lh_defs.vh"
+
+module lh_sched #(
+    parameter RANKS = `LH_RANKS,
+    parameter BANKS = `LH_RANKS * `LH_BANKS,
+    parameter BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                run,
+    input  wire [5:0]                          cfg_wm_high,
+    input  wire [5:0]                          cfg_wm_low,
+    input  wire [15:0]                         cfg_age_cap,
+    input  wire [15:0]                         cfg_ins_age_cap,
+    input  wire [7:0]                          cfg_rank_run,
+    input  wire [6:0]                          cfg_port_cap_rd,
+    input  wire [5:0]                          cfg_port_cap_wr,
+    input  wire [1:0]                          cfg_page_policy,
+    input  wire [15:0]                         cfg_page_idle_close,
+    input  wire [`LH_PORTS-1:0]                rd_voq_valid,
+    input  wire [`LH_PORTS*`LH_RQ_W-1:0]       rd_voq_req,
+    output wire [`LH_PORTS-1:0]                rd_voq_ready,
+    input  wire [`LH_PORTS-1:0]                wr_voq_valid,
+    input  wire [`LH_PORTS*`LH_WQ_W-1:0]       wr_voq_req,
+    output wire [`LH_PORTS-1:0]                wr_voq_ready,
+    input  wire [`LH_PORTS-1:0]                wr_data_valid,
+    input  wire [`LH_PORTS*`LH_LINE_W-1:0]     wr_data,
+    input  wire [`LH_PORTS*`LH_AXI_STRB_W-1:0] wr_strb,
+    input  wire [BANKS-1:0]                    bank_open,
+    input  wire [BANKS*`LH_ROW_W-1:0]          bank_row,
+    input  wire [BANKS-1:0]                    act_ok,
+    input  wire [BANKS-1:0]                    pre_ok,
+    input  wire [BANKS-1:0]                    rd_ok,
+    input  wire [BANKS-1:0]                    wr_ok,
+    input  wire [RANKS-1:0]                    preab_ok,
+    input  wire [RANKS-1:0]                    refab_ok,
+    input  wire [RANKS*4-1:0]                  refsb_ok,
+    input  wire [RANKS-1:0]                    ref_due,
+    input  wire [RANKS-1:0]                    ref_urgent,
+    input  wire [RANKS-1:0]                    ref_pull_ok,
+    input  wire [RANKS-1:0]                    ref_sb,
+    input  wire [RANKS*2-1:0]                  ref_sb_bank,
+    output wire [RANKS-1:0]                    ref_issue,
+    input  wire                                rd_block,
+    output wire [`LH_CMD_W-1:0]                cmd0,
+    output wire [`LH_CMD_W-1:0]                cmd1,
+    output wire [`LH_RT_W-1:0]                 rd_tag,
+    output wire                                wr_line_valid,
+    output wire [`LH_LINE_W-1:0]               wr_line,
+    input  wire                                merge_valid,
+    input  wire [`LH_WQ_IDX_W-1:0]             merge_slot,
+    input  wire [`LH_LINE_W-1:0]               merge_data,
+    input  wire                                merge_err,
+    output wire                                wdone_valid,
+    output wire [1:0]                          wdone_port,
+    output wire [`LH_WTAG_W-1:0]               wdone_tag,
+    output wire                                wdone_err,
+    output wire                                idle
+);
+
+  // issue register
+  reg [`LH_CMD_W-1:0] cmd0_reg;
+  reg [`LH_CMD_W-1:0] cmd1_reg;
+  reg [`LH_RT_W-1:0] rd_tag_reg;
+
+  // insertion
+  wire rd_insert;
+  wire [1:0] rd_insert_port;
+  wire [`LH_RQ_W-1:0] rd_insert_req;
+  wire wr_insert;
+  wire [1:0] wr_insert_port;
+  wire [`LH_WQ_W-1:0] wr_insert_req;
+  wire rq_full;
+  wire rq_empty;
+  wire wq_full;
+  wire wq_empty;
+  wire [`LH_PORTS*7-1:0] rq_port_count;
+  wire [`LH_PORTS*6-1:0] wq_port_count;
+  wire [`LH_WQ_IDX_W:0] wq_count;
+  wire rd_wdep_valid;
+  wire [`LH_WQ_IDX_W-1:0] rd_wdep_idx;
+
+  lh_sched_ins u_ins (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .cfg_ins_age_cap(cfg_ins_age_cap),
+      .cfg_port_cap_rd(cfg_port_cap_rd),
+      .cfg_port_cap_wr(cfg_port_cap_wr),
+      .rd_voq_valid(rd_voq_valid),
+      .rd_voq_req(rd_voq_req),
+      .rd_voq_ready(rd_voq_ready),
+      .wr_voq_valid(wr_voq_valid),
+      .wr_voq_req(wr_voq_req),
+      .wr_voq_ready(wr_voq_ready),
+      .rd_port_count(rq_port_count),
+      .wr_port_count(wq_port_count),
+      .rq_full(rq_full),
+      .wq_full(wq_full),
+      .rd_insert(rd_insert),
+      .rd_insert_port(rd_insert_port),
+      .rd_insert_req(rd_insert_req),
+      .wr_insert(wr_insert),
+      .wr_insert_port(wr_insert_port),
+      .wr_insert_req(wr_insert_req)
+  );
+
+  // column readiness with the closing bits
+  wire [BANKS-1:0] closing;
+  wire [RANKS-1:0] rank_closing;
+  wire [BANKS-1:0] act_allowed;
+  wire [BANKS-1:0] rank_closing_bank;
+  wire [BANKS-1:0] rank_hold_bank;
+  wire [1:0] rank_hold;
+  wire rank_hold_unused = ^rank_hold;
+  wire [1:0] rq_rank_waiting;
+  wire [1:0] wq_rank_waiting;
+  wire [BANKS-1:0] rd_allowed;
+  wire [BANKS-1:0] wr_allowed;
+
+  genvar r;
+  generate
+    for (r = 0; r < RANKS; r = r + 1) begin : g_rank
+      assign rank_closing_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_closing[r]}};
+      assign rank_hold_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_hold[r]}};
+      assign ref_issue[r] = ((cmd0_reg[`LH_C_OP+:4] == `LH_OP_REFAB) || (cmd0_reg[`LH_C_OP+:4] == `LH_OP_REFSB)) &&
+          (cmd0_reg[`LH_C_RANK] == r);
+    end
+  endgenerate
+
+  assign rd_allowed = rd_ok & ~closing & ~rank_closing_bank & ~rank_hold_bank & {BANKS{~rd_block}};
+  assign wr_allowed = wr_ok & ~closing & ~rank_closing_bank & ~rank_hold_bank;
+
+  // queues
+  wire rank_prefer;
+  wire [3:0] last_group;
+  wire write_mode;
+  wire rq_take;
+  wire wr_take;
+  wire merge_take;
+  wire [1:0] release_valid;
+  wire [2*`LH_WQ_IDX_W-1:0] release_idx;
+
+  wire rq_cas_found;
+  wire [`LH_A_W-1:0] rq_cas_addr;
+  wire [1:0] rq_cas_port;
+  wire [`LH_ROB_SLOT_W-1:0] rq_cas_slot;
+  wire rq_cas_aged;
+  wire rq_act_found;
+  wire [`LH_A_W-1:0] rq_act_addr;
+  wire [`LH_RQ_DEPTH-1:0] rq_valid;
+  wire [`LH_RQ_DEPTH-1:0] rq_hit;
+  wire [`LH_RQ_DEPTH-1:0] rq_aged;
+  wire [`LH_RQ_DEPTH*BANK_IDX_W-1:0] rq_bank;
+  wire rq_eligible_any;
+  wire rq_aged_any;
+
+  lh_sched_rq u_rq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_age_cap(cfg_age_cap),
+      .insert(rd_insert),
+      .insert_port(rd_insert_port),
+      .insert_req(rd_insert_req),
+      .insert_wdep_valid(rd_wdep_valid),
+      .insert_wdep_idx(rd_wdep_idx),
+      .full(rq_full),
+      .empty(rq_empty),
+      .port_count(rq_port_count),
+      .cmd0(cmd0_reg),
+      .cmd1(cmd1_reg),
+      .bank_open(bank_open),
+      .bank_row(bank_row),
+      .cas_allowed(rd_allowed),
+      .act_allowed(act_allowed),
+      .rank_prefer(rank_prefer),
+      .last_group(last_group),
+      .release_valid(release_valid),
+      .release_idx(release_idx),
+      .cas_take(rq_take),
+      .cas_found(rq_cas_found),
+      .cas_addr(rq_cas_addr),
+      .cas_port(rq_cas_port),
+      .cas_slot(rq_cas_slot),
+      .cas_aged(rq_cas_aged),
+      .act_found(rq_act_found),
+      .act_addr(rq_act_addr),
+      .entry_valid(rq_valid),
+      .entry_hit(rq_hit),
+      .entry_aged(rq_aged),
+      .entry_bank(rq_bank),
+      .rank_waiting(rq_rank_waiting),
+      .eligible_any(rq_eligible_any),
+      .aged_any(rq_aged_any)
+  );
+
+  wire wr_cas_found;
+  wire [`LH_A_W-1:0] wr_cas_addr;
+  wire merge_found;
+  wire [`LH_A_W-1:0] merge_addr;
+  wire [`LH_WQ_IDX_W-1:0] merge_idx;
+  wire merge_aged;
+  wire merge_urgent;
+  wire wq_act_found;
+  wire [`LH_A_W-1:0] wq_act_addr;
+  wire [`LH_WQ_DEPTH-1:0] wq_valid;
+  wire [`LH_WQ_DEPTH-1:0] wq_hit;
+  wire [`LH_WQ_DEPTH-1:0] wq_aged;
+  wire [`LH_WQ_DEPTH*BANK_IDX_W-1:0] wq_bank;
+  wire [`LH_WQ_DEPTH-1:0] wq_read;
+  wire wq_eligible_any;
+  wire wq_urgent_any;
+  wire wq_aged_any;
+  wire merge_hold;
+  wire merge_any;
+
+  lh_sched_wq u_wq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_age_cap(cfg_age_cap),
+      .insert(wr_insert),
+      .insert_port(wr_insert_port),
+      .insert_req(wr_insert_req),
+      .rd_insert(rd_insert),
+      .rd_insert_addr(rd_insert_req[`LH_RQ_ADDR+:`LH_A_W]),
+      .rd_wdep_valid(rd_wdep_valid),
+      .rd_wdep_idx(rd_wdep_idx),
+      .wr_data_valid(wr_data_valid),
+      .wr_data(wr_data),
+      .wr_strb(wr_strb),
+      .full(wq_full),
+      .empty(wq_empty),
+      .count(wq_count),
+      .port_count(wq_port_count),
+      .cmd0(cmd0_reg),
+      .cmd1(cmd1_reg),
+      .bank_open(bank_open),
+      .bank_row(bank_row),
+      .wr_allowed(wr_allowed),
+      .rd_allowed(rd_allowed),
+      .act_allowed(act_allowed),
+      .write_mode(write_mode),
+      .rank_prefer(rank_prefer),
+      .last_group(last_group),
+      .wr_take(wr_take),
+      .merge_take(merge_take),
+      .wr_found(wr_cas_found),
+      .wr_addr(wr_cas_addr),
+      .merge_found(merge_found),
+      .merge_addr(merge_addr),
+      .merge_idx(merge_idx),
+      .merge_aged(merge_aged),
+      .merge_urgent(merge_urgent),
+      .act_found(wq_act_found),
+      .act_addr(wq_act_addr),
+      .entry_valid(wq_valid),
+      .entry_hit(wq_hit),
+      .entry_aged(wq_aged),
+      .entry_bank(wq_bank),
+      .entry_read(wq_read),
+      .rank_waiting(wq_rank_waiting),
+      .eligible_any(wq_eligible_any),
+      .urgent_any(wq_urgent_any),
+      .aged_any(wq_aged_any),
+      .merge_hold(merge_hold),
+      .merge_any(merge_any),
+      .release_valid(release_valid),
+      .release_idx(release_idx),
+      .merge_valid(merge_valid),
+      .merge_slot(merge_slot),
+      .merge_data(merge_data),
+      .merge_err(merge_err),
+      .wr_line_valid(wr_line_valid),
+      .wr_line(wr_line),
+      .wdone_valid(wdone_valid),
+      .wdone_port(wdone_port),
+      .wdone_tag(wdone_tag),
+      .wdone_err(wdone_err)
+  );
+
+  // pickers
+  wire [`LH_CMD_W-1:0] row_cmd;
+  wire [`LH_CMD_W-1:0] col_cmd;
+  wire [`LH_RT_W-1:0] col_tag;
+  wire [BANKS-1:0] keep_open;
+  wire [BANKS-1:0] predict_open;
+
+  lh_sched_row u_row (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .cfg_page_policy(cfg_page_policy),
+      .cfg_page_idle_close(cfg_page_idle_close),
+      .write_mode(write_mode),
+      .rq_valid(rq_valid),
+      .rq_hit(rq_hit),
+      .rq_aged(rq_aged),
+      .rq_bank(rq_bank),
+      .wq_valid(wq_valid),
+      .wq_hit(wq_hit),
+      .wq_aged(wq_aged),
+      .wq_bank(wq_bank),
+      .wq_read(wq_read),
+      .rq_act_found(rq_act_found),
+      .rq_act_addr(rq_act_addr),
+      .wq_act_found(wq_act_found),
+      .wq_act_addr(wq_act_addr),
+      .bank_open(bank_open),
+      .bank_row(bank_row),
+      .act_ok(act_ok),
+      .pre_ok(pre_ok),
+      .preab_ok(preab_ok),
+      .refab_ok(refab_ok),
+      .refsb_ok(refsb_ok),
+      .ref_due(ref_due),
+      .ref_urgent(ref_urgent),
+      .ref_pull_ok(ref_pull_ok),
+      .ref_sb(ref_sb),
+      .ref_sb_bank(ref_sb_bank),
+      .cmd0(cmd0_reg),
+      .cmd1(cmd1_reg),
+      .row_cmd(row_cmd),
+      .closing(closing),
+      .rank_closing(rank_closing),
+      .act_allowed(act_allowed),
+      .keep_open(keep_open),
+      .predict_open(predict_open)
+  );
+
+  lh_sched_col u_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .cfg_wm_high(cfg_wm_high),
+      .cfg_wm_low(cfg_wm_low),
+      .cfg_rank_run(cfg_rank_run),
+      .cfg_page_policy(cfg_page_policy),
+      .rq_found(rq_cas_found),
+      .rq_addr(rq_cas_addr),
+      .rq_port(rq_cas_port),
+      .rq_slot(rq_cas_slot),
+      .rq_aged(rq_cas_aged),
+      .rq_eligible_any(rq_eligible_any),
+      .rq_aged_any(rq_aged_any),
+      .wr_found(wr_cas_found),
+      .wr_addr(wr_cas_addr),
+      .merge_found(merge_found),
+      .merge_addr(merge_addr),
+      .merge_idx(merge_idx),
+      .merge_aged(merge_aged),
+      .merge_urgent(merge_urgent),
+      .wq_count(wq_count),
+      .wq_eligible_any(wq_eligible_any),
+      .wq_urgent_any(wq_urgent_any),
+      .wq_aged_any(wq_aged_any),
+      .merge_hold(merge_hold),
+      .merge_any(merge_any),
+      .rq_rank_waiting(rq_rank_waiting),
+      .wq_rank_waiting(wq_rank_waiting),
+      .keep_open(keep_open),
+      .predict_open(predict_open),
+      .col_cmd(col_cmd),
+      .col_tag(col_tag),
+      .rq_take(rq_take),
+      .wr_take(wr_take),
+      .merge_take(merge_take),
+      .write_mode(write_mode),
+      .rank_prefer(rank_prefer),
+      .rank_hold(rank_hold),
+      .last_group(last_group)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd0_reg <= {`LH_CMD_W{1'b0}};
+      cmd1_reg <= {`LH_CMD_W{1'b0}};
+      rd_tag_reg <= {`LH_RT_W{1'b0}};
+    end else begin
+      cmd0_reg <= row_cmd;
+      cmd1_reg <= col_cmd;
+      rd_tag_reg <= col_tag;
+    end
+  end
+
+  assign cmd0 = cmd0_reg;
+  assign cmd1 = cmd1_reg;
+  assign rd_tag = rd_tag_reg;
+  assign idle = rq_empty & wq_empty;
+
+endmodule

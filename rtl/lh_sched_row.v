@@ -1,0 +1,384 @@
+`include "lh_defs.vh"
+
+module lh_sched_row #(
+    parameter RANKS = `LH_RANKS,
+    parameter BANKS = `LH_RANKS * `LH_BANKS,
+    parameter RQ_DEPTH = `LH_RQ_DEPTH,
+    parameter WQ_DEPTH = `LH_WQ_DEPTH,
+    parameter BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           run,
+    input  wire [1:0]                     cfg_page_policy,
+    input  wire [15:0]                    cfg_page_idle_close,
+    input  wire                           write_mode,
+    input  wire [RQ_DEPTH-1:0]            rq_valid,
+    input  wire [RQ_DEPTH-1:0]            rq_hit,
+    input  wire [RQ_DEPTH-1:0]            rq_aged,
+    input  wire [RQ_DEPTH*BANK_IDX_W-1:0] rq_bank,
+    input  wire [WQ_DEPTH-1:0]            wq_valid,
+    input  wire [WQ_DEPTH-1:0]            wq_hit,
+    input  wire [WQ_DEPTH-1:0]            wq_aged,
+    input  wire [WQ_DEPTH*BANK_IDX_W-1:0] wq_bank,
+    input  wire [WQ_DEPTH-1:0]            wq_read,
+    input  wire                           rq_act_found,
+    input  wire [`LH_A_W-1:0]             rq_act_addr,
+    input  wire                           wq_act_found,
+    input  wire [`LH_A_W-1:0]             wq_act_addr,
+    input  wire [BANKS-1:0]               bank_open,
+    input  wire [BANKS*`LH_ROW_W-1:0]     bank_row,
+    input  wire [BANKS-1:0]               act_ok,
+    input  wire [BANKS-1:0]               pre_ok,
+    input  wire [RANKS-1:0]               preab_ok,
+    input  wire [RANKS-1:0]               refab_ok,
+    input  wire [RANKS*4-1:0]             refsb_ok,
+    input  wire [RANKS-1:0]               ref_due,
+    input  wire [RANKS-1:0]               ref_urgent,
+    input  wire [RANKS-1:0]               ref_pull_ok,
+    input  wire [RANKS-1:0]               ref_sb,
+    input  wire [RANKS*2-1:0]             ref_sb_bank,
+    input  wire [`LH_CMD_W-1:0]           cmd0,
+    input  wire [`LH_CMD_W-1:0]           cmd1,
+    output reg  [`LH_CMD_W-1:0]           row_cmd,
+    output wire [BANKS-1:0]               closing,
+    output wire [RANKS-1:0]               rank_closing,
+    output wire [BANKS-1:0]               act_allowed,
+    output wire [BANKS-1:0]               keep_open,
+    output wire [BANKS-1:0]               predict_open
+);
+
+  localparam ENTRIES = RQ_DEPTH + WQ_DEPTH;
+  localparam [1:0] POLICY_OPEN = 2'd1;
+
+  // issue register decode
+  wire [3:0] row_op = cmd0[`LH_C_OP+:4];
+  wire [3:0] col_op = cmd1[`LH_C_OP+:4];
+  wire [5:0] row_wide = {cmd0[`LH_C_RANK], cmd0[`LH_C_BG+:3], cmd0[`LH_C_BANK+:2]};
+  wire [5:0] col_wide = {cmd1[`LH_C_RANK], cmd1[`LH_C_BG+:3], cmd1[`LH_C_BANK+:2]};
+  wire [BANK_IDX_W-1:0] row_bank = row_wide[BANK_IDX_W-1:0];
+  wire [BANK_IDX_W-1:0] col_bank = col_wide[BANK_IDX_W-1:0];
+  wire [`LH_ROW_W-1:0] row_row = cmd0[`LH_C_ROW+:`LH_ROW_W];
+  wire row_rank = cmd0[`LH_C_RANK];
+  wire row_act = (row_op == `LH_OP_ACT);
+  wire row_pre = (row_op == `LH_OP_PRE);
+  wire row_preab = (row_op == `LH_OP_PREAB);
+  wire col_cas = (col_op == `LH_OP_RD) | (col_op == `LH_OP_RDA) | (col_op == `LH_OP_WR) | (col_op == `LH_OP_WRA);
+  wire col_ap = (col_op == `LH_OP_RDA) | (col_op == `LH_OP_WRA);
+  wire cmd_fields_unused = ^{row_wide, col_wide, cmd0[`LH_C_COL+:`LH_COL_W], cmd0[`LH_C_PHASE+:3],
+                             cmd1[`LH_C_ROW+:`LH_ROW_W], cmd1[`LH_C_COL+:`LH_COL_W], cmd1[`LH_C_PHASE+:3]};
+
+  integer b;
+  integer r;
+
+  // per-bank view of both queues, registered
+  reg [BANKS-1:0] hit_rd_reg;
+  reg [BANKS-1:0] hit_wr_reg;
+  reg [BANKS-1:0] miss_rd_reg;
+  reg [BANKS-1:0] miss_wr_reg;
+  reg [BANKS-1:0] aged_miss_rd_reg;
+  reg [BANKS-1:0] aged_hit_rd_reg;
+  reg [BANKS-1:0] aged_hit_wr_reg;
+  reg [BANKS-1:0] aged_miss_wr_reg;
+  reg [BANKS-1:0] work_reg;
+  reg [BANKS-1:0] hits_two_reg;
+  reg [BANKS-1:0] hits_three_reg;
+
+  wire [BANKS-1:0] hit_rd;
+  wire [BANKS-1:0] hit_wr;
+  wire [BANKS-1:0] miss_rd;
+  wire [BANKS-1:0] miss_wr;
+  wire [BANKS-1:0] aged_miss_rd;
+  wire [BANKS-1:0] aged_hit_rd;
+  wire [BANKS-1:0] aged_hit_wr;
+  wire [BANKS-1:0] aged_miss_wr;
+  wire [BANKS-1:0] work;
+  wire [BANKS-1:0] hits_two;
+  wire [BANKS-1:0] hits_three;
+  wire [ENTRIES-1:0] all_hit = {wq_hit, rq_hit};
+
+  genvar gb;
+  genvar ge;
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_view
+      localparam [BANK_IDX_W-1:0] BANK_INDEX = gb;
+      wire [RQ_DEPTH-1:0] rd_in;
+      wire [WQ_DEPTH-1:0] wr_in;
+      wire [ENTRIES-1:0] hits;
+      wire [ENTRIES-1:0] hits_after_one;
+      wire [ENTRIES-1:0] hits_after_two;
+
+      for (ge = 0; ge < RQ_DEPTH; ge = ge + 1) begin : g_rd
+        assign rd_in[ge] = rq_valid[ge] & (rq_bank[ge*BANK_IDX_W+:BANK_IDX_W] == BANK_INDEX);
+      end
+      for (ge = 0; ge < WQ_DEPTH; ge = ge + 1) begin : g_wr
+        assign wr_in[ge] = wq_valid[ge] & (wq_bank[ge*BANK_IDX_W+:BANK_IDX_W] == BANK_INDEX);
+      end
+
+      // partial writes waiting for their merge read count as reads
+      assign hit_rd[gb] = |(rd_in & rq_hit) | |(wr_in & wq_hit & wq_read);
+      assign hit_wr[gb] = |(wr_in & wq_hit & ~wq_read);
+      assign miss_rd[gb] = |(rd_in & ~rq_hit) | |(wr_in & ~wq_hit & wq_read);
+      assign miss_wr[gb] = |(wr_in & ~wq_hit & ~wq_read);
+      assign aged_miss_rd[gb] = |(rd_in & ~rq_hit & rq_aged) | |(wr_in & ~wq_hit & wq_aged & wq_read);
+      assign aged_miss_wr[gb] = |(wr_in & ~wq_hit & wq_aged & ~wq_read);
+      assign aged_hit_rd[gb] = |(rd_in & rq_hit & rq_aged) | |(wr_in & wq_hit & wq_aged & wq_read);
+      assign aged_hit_wr[gb] = |(wr_in & wq_hit & wq_aged & ~wq_read);
+      assign work[gb] = |rd_in | |wr_in;
+
+      // two and three hits: clear the lowest set bit and test what is left
+      assign hits = {wr_in, rd_in} & all_hit;
+      assign hits_after_one = hits & (hits - 1'b1);
+      assign hits_after_two = hits_after_one & (hits_after_one - 1'b1);
+      assign hits_two[gb] = |hits_after_one;
+      assign hits_three[gb] = |hits_after_two;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_rd_reg <= {BANKS{1'b0}};
+      hit_wr_reg <= {BANKS{1'b0}};
+      miss_rd_reg <= {BANKS{1'b0}};
+      miss_wr_reg <= {BANKS{1'b0}};
+      aged_miss_rd_reg <= {BANKS{1'b0}};
+      aged_miss_wr_reg <= {BANKS{1'b0}};
+      aged_hit_rd_reg <= {BANKS{1'b0}};
+      aged_hit_wr_reg <= {BANKS{1'b0}};
+      work_reg <= {BANKS{1'b0}};
+      hits_two_reg <= {BANKS{1'b0}};
+      hits_three_reg <= {BANKS{1'b0}};
+    end else begin
+      hit_rd_reg <= hit_rd;
+      hit_wr_reg <= hit_wr;
+      miss_rd_reg <= miss_rd;
+      miss_wr_reg <= miss_wr;
+      aged_miss_rd_reg <= aged_miss_rd;
+      aged_miss_wr_reg <= aged_miss_wr;
+      aged_hit_rd_reg <= aged_hit_rd;
+      aged_hit_wr_reg <= aged_hit_wr;
+      work_reg <= work;
+      hits_two_reg <= hits_two;
+      hits_three_reg <= hits_three;
+    end
+  end
+
+  // refresh targets
+  reg [BANKS-1:0] ref_block;
+  reg [BANKS-1:0] ref_close;
+  reg [RANKS-1:0] rank_work;
+  reg [RANKS-1:0] rank_open;
+  reg [RANKS-1:0] ref_ready;
+  reg [RANKS-1:0] rank_close_next;
+  reg [3:0] single_ok;
+
+  always @* begin
+    for (r = 0; r < RANKS; r = r + 1) begin
+      rank_work[r] = |work_reg[r*`LH_BANKS+:`LH_BANKS];
+      rank_open[r] = |bank_open[r*`LH_BANKS+:`LH_BANKS];
+      single_ok = refsb_ok[r*4+:4];
+      ref_ready[r] = ref_sb[r] ? single_ok[ref_sb_bank[r*2+:2]] : refab_ok[r];
+      rank_close_next[r] = rank_open[r] & ~ref_sb[r] & (ref_urgent[r] | (ref_due[r] & ~rank_work[r])) &
+          ~(row_preab & row_rank == r[0]);
+    end
+    for (b = 0; b < BANKS; b = b + 1) begin
+      r = b / `LH_BANKS;
+      ref_block[b] = ref_urgent[r] & (~ref_sb[r] | (b[1:0] == ref_sb_bank[r*2+:2]));
+      ref_close[b] = ref_sb[r] & (b[1:0] == ref_sb_bank[r*2+:2]) &
+          (ref_urgent[r] | (ref_due[r] & ~work_reg[b]));
+    end
+  end
+
+  // idle timers and page predictor
+  reg [15:0] idle_reg[0:BANKS-1];
+  reg [BANKS-1:0] idle_expired_reg;
+  reg [1:0] predictor_reg[0:BANKS-1];
+  reg [BANKS-1:0] auto_closed_reg;
+  reg [BANKS-1:0] conflict_close_reg;
+  reg [BANKS-1:0] closing_reg;
+  reg [RANKS-1:0] rank_closing_reg;
+  reg [BANKS-1:0] want_close;
+  reg [BANKS-1:0] open_settled_reg;
+  reg [BANKS-1:0] conflict_close;
+  reg [BANKS-1:0] clear_close;
+  reg [BANKS-1:0] row_to_bank;
+  reg [BANKS-1:0] col_to_bank;
+
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      r = b / `LH_BANKS;
+      row_to_bank[b] = (row_bank == b[BANK_IDX_W-1:0]);
+      col_to_bank[b] = (col_bank == b[BANK_IDX_W-1:0]);
+      // only entries that can issue in the current mode ask for a close, and not while the row
+      // still has hits of either mode. An aged miss waits only for aged hits of either mode, so
+      // that two aged rows of one bank cannot close each other across a mode change.
+      conflict_close[b] = ~hit_rd_reg[b] & ~hit_wr_reg[b] & (write_mode ? miss_wr_reg[b] : miss_rd_reg[b]) |
+          ~aged_hit_rd_reg[b] & ~aged_hit_wr_reg[b] & (write_mode ? aged_miss_wr_reg[b] : aged_miss_rd_reg[b]);
+      want_close[b] = bank_open[b] & open_settled_reg[b] & (conflict_close[b] | ref_close[b] |
+          (idle_expired_reg[b] & (cfg_page_policy != POLICY_OPEN)));
+      clear_close[b] = ~bank_open[b] | (row_pre & row_to_bank[b]) | (row_preab & row_rank == r[0]) |
+          (col_ap & col_to_bank[b]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_expired_reg <= {BANKS{1'b0}};
+      auto_closed_reg <= {BANKS{1'b0}};
+      conflict_close_reg <= {BANKS{1'b0}};
+      closing_reg <= {BANKS{1'b0}};
+      rank_closing_reg <= {RANKS{1'b0}};
+      open_settled_reg <= {BANKS{1'b0}};
+      for (b = 0; b < BANKS; b = b + 1) begin
+        idle_reg[b] <= 16'd0;
+        predictor_reg[b] <= 2'd1;
+      end
+    end else begin
+      closing_reg <= (closing_reg | want_close) & ~clear_close;
+      conflict_close_reg <= ((conflict_close_reg & closing_reg) | (want_close & conflict_close)) & ~clear_close;
+      rank_closing_reg <= rank_close_next;
+
+      // the per-bank view of the queues trails a new activate by one cycle
+      open_settled_reg <= bank_open;
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if ((row_act && row_to_bank[b]) || (col_cas && col_to_bank[b]) || !bank_open[b]) begin
+          idle_reg[b] <= 16'd0;
+          idle_expired_reg[b] <= 1'b0;
+        end else if (!idle_expired_reg[b]) begin
+          idle_reg[b] <= idle_reg[b] + 16'd1;
+          idle_expired_reg[b] <= (idle_reg[b] + 16'd1 >= cfg_page_idle_close);
+        end
+
+        // an activate of the row that auto-precharge closed says the page should have stayed open
+        if (row_act && row_to_bank[b]) begin
+          auto_closed_reg[b] <= 1'b0;
+          if (auto_closed_reg[b] && bank_row[b*`LH_ROW_W+:`LH_ROW_W] == row_row &&
+              predictor_reg[b] != 2'd3) begin
+            predictor_reg[b] <= predictor_reg[b] + 2'd1;
+          end
+        end else if (col_ap && col_to_bank[b]) begin
+          auto_closed_reg[b] <= 1'b1;
+        end
+        if (row_pre && row_to_bank[b] && conflict_close_reg[b] && predictor_reg[b] != 2'd0) begin
+          predictor_reg[b] <= predictor_reg[b] - 2'd1;
+        end
+      end
+    end
+  end
+
+  // row command choice
+  wire [BANKS-1:0] write_work = hit_wr_reg | miss_wr_reg;
+  wire [BANKS-1:0] pre_candidate = closing_reg & pre_ok;
+  reg [BANK_IDX_W-1:0] pre_bank;
+  reg [`LH_A_W-1:0] act_addr;
+  reg act_take;
+
+  always @* begin
+    pre_bank = {BANK_IDX_W{1'b0}};
+    for (b = BANKS - 1; b >= 0; b = b - 1) begin
+      if (pre_candidate[b]) begin
+        pre_bank = b[BANK_IDX_W-1:0];
+      end
+    end
+
+    // the write queue offers only entries of the current mode (writes, or merge reads in read mode).
+    // A read activate in write mode goes only to a bank without write work, because a write miss
+    // would close it again before its column command.
+    if (write_mode ? wq_act_found : !rq_act_found) begin
+      act_take = wq_act_found;
+      act_addr = wq_act_addr;
+    end else begin
+      act_take = rq_act_found & (~write_mode | ~write_work[rq_act_addr[`LH_A_BANK+:BANK_IDX_W]]);
+      act_addr = rq_act_addr;
+    end
+  end
+
+  wire act_fields_unused = ^{act_addr[`LH_A_COL+:`LH_COL_W], act_addr[`LH_A_SB+:2]};
+
+  function [`LH_CMD_W-1:0] refresh_word;
+    input rank;
+    input single;
+    input [1:0] index;
+    begin
+      refresh_word = {`LH_CMD_W{1'b0}};
+      refresh_word[`LH_C_OP+:4] = single ? `LH_OP_REFSB : `LH_OP_REFAB;
+      refresh_word[`LH_C_PHASE+:3] = `LH_ROW_PHASE;
+      refresh_word[`LH_C_RANK] = rank;
+      refresh_word[`LH_C_BANK+:2] = single ? index : 2'd0;
+    end
+  endfunction
+
+  reg chosen;
+
+  always @* begin
+    row_cmd = {`LH_CMD_W{1'b0}};
+    chosen = 1'b0;
+
+    // refresh at its bound
+    for (r = 0; r < RANKS; r = r + 1) begin
+      if (!chosen && ref_urgent[r] && ref_ready[r]) begin
+        row_cmd = refresh_word(r[0], ref_sb[r], ref_sb_bank[r*2+:2]);
+        chosen = 1'b1;
+      end
+    end
+    for (r = 0; r < RANKS; r = r + 1) begin
+      if (!chosen && rank_closing_reg[r] && preab_ok[r]) begin
+        row_cmd[`LH_C_OP+:4] = `LH_OP_PREAB;
+        row_cmd[`LH_C_RANK] = r[0];
+        chosen = 1'b1;
+      end
+    end
+
+    // closing banks
+    if (!chosen && |pre_candidate) begin
+      row_cmd[`LH_C_OP+:4] = `LH_OP_PRE;
+      row_cmd[`LH_C_BANK+:2] = pre_bank[1:0];
+      row_cmd[`LH_C_BG+:`LH_BG_BITS] = pre_bank[2+:`LH_BG_BITS];
+      row_cmd[`LH_C_RANK] = pre_bank[BANK_IDX_W-1] & (RANKS > 1);
+      chosen = 1'b1;
+    end
+
+    // owed refresh whose banks are ready
+    for (r = 0; r < RANKS; r = r + 1) begin
+      if (!chosen && ref_due[r] && ref_ready[r]) begin
+        row_cmd = refresh_word(r[0], ref_sb[r], ref_sb_bank[r*2+:2]);
+        chosen = 1'b1;
+      end
+    end
+
+    // demand activate
+    if (!chosen && act_take) begin
+      row_cmd[`LH_C_OP+:4] = `LH_OP_ACT;
+      row_cmd[`LH_C_RANK] = act_addr[`LH_A_RANK];
+      row_cmd[`LH_C_BG+:3] = act_addr[`LH_A_BG+:3];
+      row_cmd[`LH_C_BANK+:2] = act_addr[`LH_A_BANK+:2];
+      row_cmd[`LH_C_ROW+:`LH_ROW_W] = act_addr[`LH_A_ROW+:`LH_ROW_W];
+      chosen = 1'b1;
+    end
+
+    // pull-in when the rank has nothing queued
+    for (r = 0; r < RANKS; r = r + 1) begin
+      if (!chosen && ref_pull_ok[r] && !ref_due[r] && !rank_work[r] && ref_ready[r]) begin
+        row_cmd = refresh_word(r[0], ref_sb[r], ref_sb_bank[r*2+:2]);
+        chosen = 1'b1;
+      end
+    end
+
+    if (!run) begin
+      row_cmd = {`LH_CMD_W{1'b0}};
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_bank
+      assign predict_open[g] = predictor_reg[g][1];
+    end
+  endgenerate
+
+  assign closing = closing_reg;
+  assign rank_closing = rank_closing_reg;
+  assign act_allowed = act_ok & ~ref_block & {BANKS{run}};
+  assign keep_open = (hits_two_reg & ~(col_to_bank & {BANKS{col_cas}})) | hits_three_reg;
+
+endmodule
