@@ -1,0 +1,34 @@
+# device model self-test and top-level tests
+DDR5_MODEL_SRC := dv/cmodel/lh_cmodel_mem.c dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv
+
+$(eval $(call vtest,ddr5_model,tb_lh_ddr5,$(DDR5_MODEL_SRC) dv/tb/tb_lh_ddr5.sv,))
+
+# top level: one build per configuration, shared by the modes
+TOP_RTL = $(filter-out $(RTLDIR)/lh_top_%,$(wildcard $(RTLDIR)/lh_*.v))
+TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_map.c dv/tb/tb_lh_top_cfg.c \
+	dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv dv/tb/tb_lh_top_axi_if.sv dv/tb/tb_lh_top_pkg.sv \
+	dv/tb/tb_lh_top.sv $(wildcard dv/chk/*.sv) $(TOP_RTL)
+
+$(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke))
+
+# vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
+define vtest_shared
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(2)/V$(3)
+	@mkdir -p $(BUILD)/$(1)
+	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/$(2)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
+endef
+
+# ordering case c (scrub write-back against a port write) waits for patrol scrub
+TOP_MODES := random decerr ue reset phy_err seq_bw rand_bw refresh qos_starve same_id_line \
+	partial_urgent single_writer merge_chain merge_ue
+
+$(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+
+# reduced build: top_reduced runs the random mode, the other modes share its binary
+# rand_bw is left out because 8 banks at T_RC 16 cap random row misses at half of peak
+$(eval $(call vtest,top_reduced,tb_lh_top,$(TOP_SRC),+mode=random,+define+LH_REDUCED))
+
+$(foreach m,$(filter-out random rand_bw,$(TOP_MODES)),\
+	$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))

@@ -1,0 +1,930 @@
+`include "lh_defs.vh"
+
+package lh_ddr5_pkg;
+
+  // violation kinds
+  typedef enum int {
+    V_SLOT,
+    V_FIELD,
+    V_OPCODE,
+    V_INIT,
+    V_POWER,
+    V_ACT_OPEN,
+    V_CAS_CLOSED,
+    V_REF_OPEN,
+    V_TRCD,
+    V_TRP,
+    V_TRAS,
+    V_TRC,
+    V_TRRD_S,
+    V_TRRD_L,
+    V_TCCD_S,
+    V_TCCD_L,
+    V_TFAW,
+    V_TWTR_S,
+    V_TWTR_L,
+    V_TRTW,
+    V_TRTP,
+    V_TWR,
+    V_TRANK,
+    V_TRFC1,
+    V_TRFCSB,
+    V_REF_POSTPONE,
+    V_REF_PULLIN,
+    V_REFSB_ORDER,
+    V_REF_MODE,
+    V_WDATA,
+    V_KINDS
+  } violation_e;
+
+  // timing table index, values in nCK
+  typedef enum int {
+    T_RCD,
+    T_RP,
+    T_RAS,
+    T_RC,
+    T_RRD_S,
+    T_RRD_L,
+    T_CCD_S,
+    T_CCD_L,
+    T_FAW,
+    T_WTR_S,
+    T_WTR_L,
+    T_RTW,
+    T_RTP,
+    T_WR,
+    T_RANK,
+    T_RFC1,
+    T_RFCSB,
+    T_KINDS
+  } timing_e;
+
+  typedef enum int {
+    PHY_LATE,
+    PHY_EARLY,
+    PHY_DROP
+  } phy_fault_e;
+
+  // contents returned for a line that was never written
+  typedef enum int {
+    UNWRITTEN_RANDOM,
+    UNWRITTEN_RANDOM_CODED,
+    UNWRITTEN_ZERO
+  } unwritten_e;
+
+  function automatic string violation_name(int kind);
+    case (kind)
+      V_SLOT: return "slot or phase";
+      V_FIELD: return "command field";
+      V_OPCODE: return "opcode";
+      V_INIT: return "command before init done";
+      V_POWER: return "power state";
+      V_ACT_OPEN: return "ACT to open bank";
+      V_CAS_CLOSED: return "CAS to closed bank";
+      V_REF_OPEN: return "refresh or SRE with bank open";
+      V_TRCD: return "tRCD";
+      V_TRP: return "tRP";
+      V_TRAS: return "tRAS";
+      V_TRC: return "tRC";
+      V_TRRD_S: return "tRRD_S";
+      V_TRRD_L: return "tRRD_L";
+      V_TCCD_S: return "tCCD_S";
+      V_TCCD_L: return "tCCD_L";
+      V_TFAW: return "tFAW";
+      V_TWTR_S: return "WR to RD S";
+      V_TWTR_L: return "WR to RD L";
+      V_TRTW: return "RD to WR";
+      V_TRTP: return "tRTP";
+      V_TWR: return "WR to PRE";
+      V_TRANK: return "rank switch";
+      V_TRFC1: return "tRFC1";
+      V_TRFCSB: return "tRFCsb";
+      V_REF_POSTPONE: return "refresh postponed too far";
+      V_REF_PULLIN: return "refresh pulled in too far";
+      V_REFSB_ORDER: return "REFSB order";
+      V_REF_MODE: return "refresh command for mode";
+      V_WDATA: return "write data timing";
+      default: return "unknown";
+    endcase
+  endfunction
+
+  // command word helpers
+  function automatic logic [35:0] cmd_word(int op, int phase, int rank, int bg, int bank, int row,
+                                           int col);
+    logic [35:0] word;
+    word = '0;
+    word[3:0] = op[3:0];
+    word[6:4] = phase[2:0];
+    word[7] = rank[0];
+    word[10:8] = bg[2:0];
+    word[12:11] = bank[1:0];
+    word[28:13] = row[15:0];
+    word[35:29] = col[6:0];
+    return word;
+  endfunction
+
+  function automatic logic [35:0] cmd_act(int rank, int bg, int bank, int row);
+    return cmd_word(1, 0, rank, bg, bank, row, 0);
+  endfunction
+
+  function automatic logic [35:0] cmd_pre(int rank, int bg, int bank);
+    return cmd_word(2, 0, rank, bg, bank, 0, 0);
+  endfunction
+
+  function automatic logic [35:0] cmd_preab(int rank);
+    return cmd_word(3, 0, rank, 0, 0, 0, 0);
+  endfunction
+
+  function automatic logic [35:0] cmd_refab(int rank);
+    return cmd_word(4, 0, rank, 0, 0, 0, 0);
+  endfunction
+
+  function automatic logic [35:0] cmd_refsb(int rank, int bank);
+    return cmd_word(5, 0, rank, 0, bank, 0, 0);
+  endfunction
+
+  function automatic logic [35:0] cmd_power(int op, int rank);
+    return cmd_word(op, 0, rank, 0, 0, 0, 0);
+  endfunction
+
+  function automatic logic [35:0] cmd_cas(int op, int rank, int bg, int bank, int col);
+    return cmd_word(op, 4, rank, bg, bank, 0, col);
+  endfunction
+
+  // ecc encoder of the reference model
+  import "DPI-C" function void lh_ecc_encode(input bit [511:0] line, output bit [639:0] burst);
+
+  localparam int MAX_RANKS = 2;
+  localparam int MAX_BGS = 8;
+  localparam int BANKS = 4;
+  localparam longint NEVER = -(longint'(1) << 40);
+  localparam int POWER_ACTIVE = 0;
+  localparam int POWER_DOWN = 1;
+  localparam int POWER_SELF_REFRESH = 2;
+
+  typedef logic [`LH_BURST_W-1:0] burst_t;
+
+  // one subchannel of DRAM: every rank, its timing checks and its stored bursts
+  class lh_ddr5_device;
+    string name;
+    int ranks;
+    int bgs;
+    int init_cycles;
+    int slack_cycles;
+    int print_limit;
+
+    // outputs for the next cycle and the inputs of this one
+    bit init_done;
+    bit out_valid;
+    burst_t out_data;
+    bit in_wdata_valid;
+    burst_t in_wdata;
+
+
+
+    typedef struct {
+      longint due;
+      longint key;
+      longint seq;
+    } write_slot_t;
+
+    typedef struct {
+      longint due;
+      longint key;
+      longint seq;
+      bit drop;
+      burst_t data;
+    } read_slot_t;
+
+    typedef struct {
+      int device;
+      bit random;
+      logic [3:0] value;
+      int rank;
+      int bg;
+      int bank;
+      int row_low;
+      int row_high;
+    } device_fault_t;
+
+    typedef struct {
+      int kind;
+      bit by_key;
+      longint index;
+      longint key;
+    } phy_fault_t;
+
+    // configuration, set from parameters and changeable by tasks
+    int timing[T_KINDS];
+    int read_latency;
+    int write_latency;
+    bit ref_fgr;
+    bit ref_sb_en;
+    int ref_postpone;
+    int ref_pullin;
+    int ref_interval_nck;
+    int ref_interval2_nck;
+    int rate;
+    bit refresh_check;
+    int unwritten_mode;
+
+    // violations
+    int violations;
+    int violation_counts[V_KINDS];
+
+    // clock and command sequence
+    longint cycle;
+    longint seq;
+    longint read_index;
+    bit reset_seen;
+    bit reset_previous;
+    int init_count;
+
+    // bank state
+    bit open_bank[MAX_RANKS][MAX_BGS][BANKS];
+    int open_row[MAX_RANKS][MAX_BGS][BANKS];
+    longint act_at[MAX_RANKS][MAX_BGS][BANKS];
+    longint pre_at[MAX_RANKS][MAX_BGS][BANKS];
+    longint rd_at[MAX_RANKS][MAX_BGS][BANKS];
+    longint wr_at[MAX_RANKS][MAX_BGS][BANKS];
+    longint bg_act_at[MAX_RANKS][MAX_BGS];
+    longint bg_rd_at[MAX_RANKS][MAX_BGS];
+    longint bg_wr_at[MAX_RANKS][MAX_BGS];
+    longint rank_rd_at[MAX_RANKS];
+    longint rank_cas_at[MAX_RANKS];
+    longint faw_at[MAX_RANKS][4];
+    int faw_pointer[MAX_RANKS];
+    longint refab_at[MAX_RANKS];
+    longint refsb_any_at[MAX_RANKS];
+    longint refsb_at[MAX_RANKS][BANKS];
+    int power_state[MAX_RANKS];
+
+    // refresh accounting
+    bit ref_running[MAX_RANKS];
+    longint ref_next_end[MAX_RANKS];
+    longint ref_ends[MAX_RANKS][$];
+    int ref_due_exact[MAX_RANKS];
+    int ref_due_late[MAX_RANKS];
+    int ref_done[MAX_RANKS];
+    int ref_sb_next[MAX_RANKS];
+
+    // data
+    burst_t memory[longint];
+    write_slot_t write_queue[$];
+    read_slot_t read_queue[$];
+    device_fault_t device_faults[$];
+    phy_fault_t phy_faults[$];
+
+
+
+    // reporting
+    function void flag(int kind, string text);
+      violations++;
+      violation_counts[kind]++;
+      if (violation_counts[kind] <= print_limit)
+        $display("%s: violation %s at cycle %0d (nCK %0d): %s", name, violation_name(kind), cycle,
+                 cycle * 8, text);
+    endfunction
+
+    function void need(int kind, int constraint_kind, longint first, longint now,
+                                 string what);
+      if (first > NEVER && now - first < timing[constraint_kind])
+        flag(kind, $sformatf("%s %0d nCK apart, %0d needed", what, now - first,
+                             timing[constraint_kind]));
+    endfunction
+
+    function longint location(int rank, int bg, int bank, int row, int col);
+      return (longint'(rank) << 28) | (longint'(bg) << 25) | (longint'(bank) << 23) |
+          (longint'(row & 16'hffff) << 7) | longint'(col & 7'h7f);
+    endfunction
+
+    function int shift_for_rate();
+      return (rate == 0) ? 0 : ((rate == 1) ? 1 : 2);
+    endfunction
+
+    function longint refresh_interval();
+      return longint'(ref_fgr ? ref_interval2_nck : ref_interval_nck) >> shift_for_rate();
+    endfunction
+
+    function void clear_state();
+      for (int r = 0; r < ranks; r++) begin
+        for (int g = 0; g < bgs; g++) begin
+          for (int b = 0; b < BANKS; b++) begin
+            open_bank[r][g][b] = 1'b0;
+            open_row[r][g][b] = 0;
+            act_at[r][g][b] = NEVER;
+            pre_at[r][g][b] = NEVER;
+            rd_at[r][g][b] = NEVER;
+            wr_at[r][g][b] = NEVER;
+          end
+          bg_act_at[r][g] = NEVER;
+          bg_rd_at[r][g] = NEVER;
+          bg_wr_at[r][g] = NEVER;
+        end
+        rank_rd_at[r] = NEVER;
+        rank_cas_at[r] = NEVER;
+        for (int i = 0; i < 4; i++) faw_at[r][i] = NEVER;
+        faw_pointer[r] = 0;
+        refab_at[r] = NEVER;
+        refsb_any_at[r] = NEVER;
+        for (int b = 0; b < BANKS; b++) refsb_at[r][b] = NEVER;
+        power_state[r] = POWER_ACTIVE;
+        ref_running[r] = 1'b0;
+        ref_ends[r].delete();
+      end
+      memory.delete();
+      write_queue.delete();
+      read_queue.delete();
+      phy_faults.delete();
+    endfunction
+
+    function void refresh_start(int r, longint now);
+      ref_running[r] = 1'b1;
+      ref_next_end[r] = now + refresh_interval();
+      ref_ends[r].delete();
+      ref_due_exact[r] = 0;
+      ref_due_late[r] = 0;
+      ref_done[r] = 0;
+      ref_sb_next[r] = 0;
+    endfunction
+
+    // a refresh has completed for the interval accounting
+    function void refresh_counted(int r);
+      ref_done[r]++;
+      if (refresh_check && ref_running[r] && ref_done[r] - ref_due_exact[r] > ref_pullin)
+        flag(V_REF_PULLIN, $sformatf("rank %0d: %0d refreshes after %0d intervals", r, ref_done[r],
+                                     ref_due_exact[r]));
+    endfunction
+
+    function void refresh_tick(longint now);
+      for (int r = 0; r < ranks; r++) begin
+        if (!ref_running[r]) continue;
+        while (now >= ref_next_end[r]) begin
+          ref_due_exact[r]++;
+          ref_ends[r].push_back(ref_next_end[r]);
+          ref_next_end[r] += refresh_interval();
+        end
+        while (ref_ends[r].size() > 0 && now >= ref_ends[r][0] + slack_cycles * 8) begin
+          void'(ref_ends[r].pop_front());
+          ref_due_late[r]++;
+          if (refresh_check && ref_due_late[r] - ref_done[r] > ref_postpone)
+            flag(V_REF_POSTPONE, $sformatf("rank %0d: %0d intervals ended, %0d refreshes", r,
+                                           ref_due_late[r], ref_done[r]));
+        end
+      end
+    endfunction
+
+    // row slot commands
+    function void bank_activate(int r, int g, int b, int row, longint now);
+      if (open_bank[r][g][b]) begin
+        flag(V_ACT_OPEN, $sformatf("rank %0d bg %0d bank %0d row %0d open", r, g, b,
+                                   open_row[r][g][b]));
+        return;
+      end
+      need(V_TRP, T_RP, pre_at[r][g][b], now, "PRE to ACT");
+      need(V_TRC, T_RC, act_at[r][g][b], now, "ACT to ACT same bank");
+      need(V_TRRD_L, T_RRD_L, bg_act_at[r][g], now, "ACT to ACT same group");
+      for (int og = 0; og < bgs; og++)
+        if (og != g) need(V_TRRD_S, T_RRD_S, bg_act_at[r][og], now, "ACT to ACT other group");
+      need(V_TFAW, T_FAW, faw_at[r][faw_pointer[r]], now, "first to fifth ACT");
+      need(V_TRFC1, T_RFC1, refab_at[r], now, "REFAB to ACT");
+      need(V_TRFCSB, T_RFCSB, refsb_at[r][b], now, "REFSB to ACT of refreshed bank");
+      open_bank[r][g][b] = 1'b1;
+      open_row[r][g][b] = row;
+      act_at[r][g][b] = now;
+      rd_at[r][g][b] = NEVER;
+      wr_at[r][g][b] = NEVER;
+      bg_act_at[r][g] = now;
+      faw_at[r][faw_pointer[r]] = now;
+      faw_pointer[r] = (faw_pointer[r] + 1) % 4;
+    endfunction
+
+    function void bank_precharge(int r, int g, int b, longint now);
+      if (!open_bank[r][g][b]) return;
+      need(V_TRAS, T_RAS, act_at[r][g][b], now, "ACT to PRE");
+      need(V_TRTP, T_RTP, rd_at[r][g][b], now, "RD to PRE");
+      need(V_TWR, T_WR, wr_at[r][g][b], now, "WR to PRE");
+      open_bank[r][g][b] = 1'b0;
+      pre_at[r][g][b] = now;
+    endfunction
+
+    function void refresh_all(int r, longint now);
+      bit any_open = 1'b0;
+      for (int g = 0; g < bgs; g++)
+        for (int b = 0; b < BANKS; b++) begin
+          if (open_bank[r][g][b]) any_open = 1'b1;
+          else need(V_TRP, T_RP, pre_at[r][g][b], now, "PRE to REFAB");
+        end
+      if (any_open) flag(V_REF_OPEN, $sformatf("REFAB rank %0d", r));
+      need(V_TRFC1, T_RFC1, refab_at[r], now, "REFAB to REFAB");
+      need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, "REFSB to REFAB");
+      refab_at[r] = now;
+      if (ref_fgr && ref_sb_en) flag(V_REF_MODE, $sformatf("REFAB rank %0d in same-bank mode", r));
+      if (ref_sb_next[r] != 0)
+        flag(V_REFSB_ORDER, $sformatf("REFAB rank %0d inside a REFSB set", r));
+      else refresh_counted(r);
+    endfunction
+
+    function void refresh_same_bank(int r, int b, longint now);
+      bit any_open = 1'b0;
+      for (int g = 0; g < bgs; g++) begin
+        if (open_bank[r][g][b]) any_open = 1'b1;
+        else need(V_TRP, T_RP, pre_at[r][g][b], now, "PRE to REFSB");
+      end
+      if (any_open) flag(V_REF_OPEN, $sformatf("REFSB rank %0d bank %0d", r, b));
+      need(V_TRFC1, T_RFC1, refab_at[r], now, "REFAB to REFSB");
+      need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, "REFSB to REFSB");
+      refsb_any_at[r] = now;
+      refsb_at[r][b] = now;
+      if (!(ref_fgr && ref_sb_en)) begin
+        flag(V_REF_MODE, $sformatf("REFSB rank %0d outside same-bank mode", r));
+        return;
+      end
+      if (b != ref_sb_next[r]) begin
+        flag(V_REFSB_ORDER, $sformatf("rank %0d bank %0d, expected %0d", r, b, ref_sb_next[r]));
+        return;
+      end
+      if (b == BANKS - 1) begin
+        ref_sb_next[r] = 0;
+        refresh_counted(r);
+      end else begin
+        ref_sb_next[r] = b + 1;
+      end
+    endfunction
+
+    function bit all_closed(int r);
+      for (int g = 0; g < bgs; g++)
+        for (int b = 0; b < BANKS; b++) if (open_bank[r][g][b]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit fields_zero(logic [`LH_CMD_W-1:0] word, bit use_bg, bit use_bank,
+                                       bit use_row, bit use_col);
+      if (!use_bg && word[`LH_C_BANK-1:`LH_C_BG] != 0) return 1'b0;
+      if (!use_bank && word[`LH_C_ROW-1:`LH_C_BANK] != 0) return 1'b0;
+      if (!use_row && word[`LH_C_COL-1:`LH_C_ROW] != 0) return 1'b0;
+      if (!use_col && word[`LH_CMD_W-1:`LH_C_COL] != 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // one command word of either slot
+    function void command(logic [`LH_CMD_W-1:0] word, int slot);
+      int op;
+      int phase;
+      int r;
+      int g;
+      int b;
+      int row;
+      int col;
+      bit column_op;
+      longint now;
+      op = int'(word[`LH_C_PHASE-1:`LH_C_OP]);
+      if (op == `LH_OP_NOP) return;
+      phase = int'(word[`LH_C_RANK-1:`LH_C_PHASE]);
+      r = int'(word[`LH_C_RANK]);
+      g = int'(word[`LH_C_BANK-1:`LH_C_BG]);
+      b = int'(word[`LH_C_ROW-1:`LH_C_BANK]);
+      row = int'(word[`LH_C_COL-1:`LH_C_ROW]);
+      col = int'(word[`LH_CMD_W-1:`LH_C_COL]);
+      now = cycle * 8 + phase;
+      seq++;
+
+      if (!reset_seen) return;
+      if (!init_done) begin
+        flag(V_INIT, $sformatf("slot %0d word %h", slot, word));
+        return;
+      end
+      if (op > `LH_OP_WRA) begin
+        flag(V_OPCODE, $sformatf("slot %0d word %h", slot, word));
+        return;
+      end
+      column_op = (op >= `LH_OP_RD);
+      if (column_op != (slot == 1) ||
+          phase != (column_op ? int'(`LH_COL_PHASE) : int'(`LH_ROW_PHASE)))
+        flag(V_SLOT, $sformatf("opcode %0d in slot %0d at phase %0d", op, slot, phase));
+      if (r >= ranks || g >= bgs) begin
+        flag(V_FIELD, $sformatf("rank %0d bg %0d out of range", r, g));
+        return;
+      end
+
+      // unused fields are zero
+      case (op)
+        `LH_OP_ACT: if (!fields_zero(word, 1, 1, 1, 0)) flag(V_FIELD, $sformatf("ACT word %h", word));
+        `LH_OP_PRE: if (!fields_zero(word, 1, 1, 0, 0)) flag(V_FIELD, $sformatf("PRE word %h", word));
+        `LH_OP_REFSB:
+        if (!fields_zero(word, 0, 1, 0, 0)) flag(V_FIELD, $sformatf("REFSB word %h", word));
+        `LH_OP_RD, `LH_OP_RDA, `LH_OP_WR, `LH_OP_WRA:
+        if (!fields_zero(word, 1, 1, 0, 1)) flag(V_FIELD, $sformatf("CAS word %h", word));
+        default:
+        if (!fields_zero(word, 0, 0, 0, 0)) flag(V_FIELD, $sformatf("rank command word %h", word));
+      endcase
+
+      // power states take only their exit
+      if (power_state[r] == POWER_SELF_REFRESH && op != `LH_OP_SRX) begin
+        flag(V_POWER, $sformatf("opcode %0d to rank %0d in self-refresh", op, r));
+        return;
+      end
+      if (power_state[r] == POWER_DOWN && op != `LH_OP_PDX) begin
+        flag(V_POWER, $sformatf("opcode %0d to rank %0d in power-down", op, r));
+        return;
+      end
+
+      case (op)
+        `LH_OP_ACT: bank_activate(r, g, b, row, now);
+        `LH_OP_PRE: bank_precharge(r, g, b, now);
+        `LH_OP_PREAB: begin
+          for (int og = 0; og < bgs; og++) for (int ob = 0; ob < BANKS; ob++) bank_precharge(r, og, ob, now);
+        end
+        `LH_OP_REFAB: refresh_all(r, now);
+        `LH_OP_REFSB: refresh_same_bank(r, b, now);
+        `LH_OP_PDE: power_state[r] = POWER_DOWN;
+        `LH_OP_PDX: begin
+          if (power_state[r] != POWER_DOWN) flag(V_POWER, $sformatf("PDX rank %0d not in power-down", r));
+          power_state[r] = POWER_ACTIVE;
+        end
+        `LH_OP_SRE: begin
+          if (!all_closed(r)) flag(V_REF_OPEN, $sformatf("SRE rank %0d", r));
+          for (int og = 0; og < bgs; og++)
+            for (int ob = 0; ob < BANKS; ob++) need(V_TRP, T_RP, pre_at[r][og][ob], now, "PRE to SRE");
+          need(V_TRFC1, T_RFC1, refab_at[r], now, "REFAB to SRE");
+          need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, "REFSB to SRE");
+          power_state[r] = POWER_SELF_REFRESH;
+          ref_running[r] = 1'b0;
+        end
+        `LH_OP_SRX: begin
+          if (power_state[r] != POWER_SELF_REFRESH)
+            flag(V_POWER, $sformatf("SRX rank %0d not in self-refresh", r));
+          power_state[r] = POWER_ACTIVE;
+          refresh_start(r, now);
+        end
+        default: column_command(op, r, g, b, col, now);
+      endcase
+    endfunction
+
+    function void column_command(int op, int r, int g, int b, int col, longint now);
+      bit is_read;
+      bit auto_pre;
+      longint key;
+      is_read = (op == `LH_OP_RD || op == `LH_OP_RDA);
+      auto_pre = (op == `LH_OP_RDA || op == `LH_OP_WRA);
+
+      // data bus and turnaround
+      for (int orank = 0; orank < ranks; orank++)
+        if (orank != r) need(V_TRANK, T_RANK, rank_cas_at[orank], now, "CAS to CAS other rank");
+      if (is_read) begin
+        need(V_TCCD_L, T_CCD_L, bg_rd_at[r][g], now, "RD to RD same group");
+        need(V_TWTR_L, T_WTR_L, bg_wr_at[r][g], now, "WR to RD same group");
+        for (int og = 0; og < bgs; og++)
+          if (og != g) begin
+            need(V_TCCD_S, T_CCD_S, bg_rd_at[r][og], now, "RD to RD other group");
+            need(V_TWTR_S, T_WTR_S, bg_wr_at[r][og], now, "WR to RD other group");
+          end
+      end else begin
+        need(V_TCCD_L, T_CCD_L, bg_wr_at[r][g], now, "WR to WR same group");
+        for (int og = 0; og < bgs; og++)
+          if (og != g) need(V_TCCD_S, T_CCD_S, bg_wr_at[r][og], now, "WR to WR other group");
+        for (int orank = 0; orank < ranks; orank++)
+          need(V_TRTW, T_RTW, rank_rd_at[orank], now, "RD to WR");
+      end
+      rank_cas_at[r] = now;
+      if (is_read) begin
+        bg_rd_at[r][g] = now;
+        rank_rd_at[r] = now;
+      end else begin
+        bg_wr_at[r][g] = now;
+      end
+
+      // bank
+      if (!open_bank[r][g][b]) begin
+        flag(V_CAS_CLOSED, $sformatf("%s rank %0d bg %0d bank %0d col %0d", is_read ? "RD" : "WR", r,
+                                     g, b, col));
+        key = location(r, g, b, open_row[r][g][b], col);
+      end else begin
+        need(V_TRCD, T_RCD, act_at[r][g][b], now, "ACT to CAS");
+        key = location(r, g, b, open_row[r][g][b], col);
+        if (is_read) rd_at[r][g][b] = now;
+        else wr_at[r][g][b] = now;
+        if (auto_pre) begin
+          longint point;
+          point = now + timing[is_read ? T_RTP : T_WR];
+          if (point < act_at[r][g][b] + timing[T_RAS]) point = act_at[r][g][b] + timing[T_RAS];
+          open_bank[r][g][b] = 1'b0;
+          pre_at[r][g][b] = point;
+        end
+      end
+
+      if (is_read) read_issue(key);
+      else begin
+        write_slot_t slot;
+        slot.due = cycle + write_latency;
+        slot.key = key;
+        slot.seq = seq;
+        write_queue.push_back(slot);
+      end
+    endfunction
+
+    function burst_t fresh_contents();
+      burst_t value;
+      logic [`LH_LINE_W-1:0] line;
+      for (int i = 0; i < `LH_BURST_W / 32; i++) value[i*32+:32] = $urandom;
+      if (unwritten_mode == UNWRITTEN_ZERO) return '0;
+      if (unwritten_mode == UNWRITTEN_RANDOM_CODED) begin
+        bit [639:0] coded;
+        line = value[`LH_LINE_W-1:0];
+        lh_ecc_encode(line, coded);
+        return coded;
+      end
+      return value;
+    endfunction
+
+    function void read_issue(longint key);
+      read_slot_t slot;
+      if (!memory.exists(key)) memory[key] = fresh_contents();
+      slot.due = cycle + read_latency;
+      slot.key = key;
+      slot.seq = seq;
+      slot.drop = 1'b0;
+      slot.data = apply_device_faults(memory[key], key);
+      foreach (phy_faults[i]) begin
+        if (phy_faults[i].by_key ? (phy_faults[i].key == key) : (phy_faults[i].index == read_index)) begin
+          case (phy_faults[i].kind)
+            PHY_LATE: slot.due++;
+            PHY_EARLY: slot.due--;
+            default: slot.drop = 1'b1;
+          endcase
+          $display("%s: PHY fault %0d on read %0d at cycle %0d", name, phy_faults[i].kind, read_index,
+                   cycle);
+          phy_faults.delete(i);
+          break;
+        end
+      end
+      read_index++;
+      read_queue.push_back(slot);
+    endfunction
+
+    function longint key_of_write();
+      return write_queue[0].key;
+    endfunction
+
+    // write data of the current cycle, also seen by reads issued after its WR
+    function void write_data();
+      while (write_queue.size() > 0 && write_queue[0].due < cycle) begin
+        flag(V_WDATA, $sformatf("write data due at cycle %0d missing", write_queue[0].due));
+        void'(write_queue.pop_front());
+      end
+      if (!in_wdata_valid) return;
+      if (write_queue.size() == 0 || write_queue[0].due != cycle) begin
+        flag(V_WDATA, "write data with no WR due");
+        return;
+      end
+      memory[write_queue[0].key] = in_wdata;
+      foreach (read_queue[i])
+        if (read_queue[i].key == write_queue[0].key && read_queue[i].seq > write_queue[0].seq)
+          read_queue[i].data = apply_device_faults(in_wdata, key_of_write());
+      void'(write_queue.pop_front());
+    endfunction
+
+    function burst_t apply_device_faults(burst_t data, longint key);
+      int r;
+      int g;
+      int b;
+      int row;
+      r = int'((key >> 28) & 1);
+      g = int'((key >> 25) & 7);
+      b = int'((key >> 23) & 3);
+      row = int'((key >> 7) & 16'hffff);
+      foreach (device_faults[i]) begin
+        if (device_faults[i].rank >= 0 && device_faults[i].rank != r) continue;
+        if (device_faults[i].bg >= 0 && device_faults[i].bg != g) continue;
+        if (device_faults[i].bank >= 0 && device_faults[i].bank != b) continue;
+        if (row < device_faults[i].row_low || row > device_faults[i].row_high) continue;
+        for (int beat = 0; beat < `LH_BEATS; beat++)
+          data[beat*`LH_BEAT_W+device_faults[i].device*4+:4] =
+              device_faults[i].random ? 4'($urandom) : device_faults[i].value;
+      end
+      return data;
+    endfunction
+
+    // read return for the next cycle
+    function void drive_read(longint next_cycle);
+      int found;
+      found = -1;
+      for (int i = 0; i < read_queue.size(); i++) begin
+        if (read_queue[i].due == next_cycle) begin
+          if (!read_queue[i].drop) found = i;
+          else read_queue.delete(i--);
+        end
+      end
+      if (found >= 0) begin
+        out_valid = 1'b1;
+        out_data = read_queue[found].data;
+      end else begin
+        burst_t junk;
+        for (int i = 0; i < `LH_BURST_W / 32; i++) junk[i*32+:32] = $urandom;
+        out_valid = 1'b0;
+        out_data = junk;
+      end
+      for (int i = 0; i < read_queue.size(); i++) if (read_queue[i].due <= next_cycle) read_queue.delete(i--);
+    endfunction
+
+    // test hooks
+    function void set_timing(int kind, int nck);
+      timing[kind] = nck;
+    endfunction
+
+    function void set_latency(int rl, int wl);
+      read_latency = rl;
+      write_latency = wl;
+    endfunction
+
+    // takes effect at the next init done or self-refresh exit
+    function void set_refresh(bit fgr, bit sb_en, int postpone, int pullin, int refi_nck,
+                                        int refi2_nck);
+      ref_fgr = fgr;
+      ref_sb_en = sb_en;
+      ref_postpone = postpone;
+      ref_pullin = pullin;
+      ref_interval_nck = refi_nck;
+      ref_interval2_nck = refi2_nck;
+    endfunction
+
+    function void set_rate(int value);
+      rate = value;
+    endfunction
+
+    function void set_refresh_check(bit on);
+      refresh_check = on;
+    endfunction
+
+    function void set_unwritten(int mode);
+      unwritten_mode = mode;
+    endfunction
+
+    function void clear_violations();
+      violations = 0;
+      foreach (violation_counts[k]) violation_counts[k] = 0;
+    endfunction
+
+    function int violation_count(int kind);
+      return violation_counts[kind];
+    endfunction
+
+    function void report();
+      $display("%s: %0d violations", name, violations);
+      for (int k = 0; k < V_KINDS; k++)
+        if (violation_counts[k] != 0)
+          $display("%s:   %s: %0d", name, violation_name(k), violation_counts[k]);
+    endfunction
+
+    function longint reads_issued();
+      return read_index;
+    endfunction
+
+    function bit peek(int rank, int bg, int bank, int row, int col, output burst_t data);
+      longint key;
+      key = location(rank, bg, bank, row, col);
+      data = '0;
+      if (!memory.exists(key)) return 1'b0;
+      data = memory[key];
+      return 1'b1;
+    endfunction
+
+    function void poke(int rank, int bg, int bank, int row, int col, burst_t data);
+      memory[location(rank, bg, bank, row, col)] = data;
+    endfunction
+
+    // stored bursts keep the flip, so every later read sees it until a write
+    function void flip_bits(int rank, int bg, int bank, int row, int col, burst_t mask);
+      longint key;
+      key = location(rank, bg, bank, row, col);
+      if (!memory.exists(key)) memory[key] = fresh_contents();
+      memory[key] ^= mask;
+    endfunction
+
+    // rank, bg or bank of -1 match any
+    function void fail_device(int device, bit random, logic [3:0] value, int rank, int bg,
+                                        int bank, int row_low, int row_high);
+      device_fault_t fault;
+      fault.device = device;
+      fault.random = random;
+      fault.value = value;
+      fault.rank = rank;
+      fault.bg = bg;
+      fault.bank = bank;
+      fault.row_low = row_low;
+      fault.row_high = row_high;
+      device_faults.push_back(fault);
+    endfunction
+
+    function void clear_device_faults();
+      device_faults.delete();
+    endfunction
+
+    // read index counts every RD and RDA since time zero
+    function void phy_fault_at_read(int kind, longint index);
+      phy_fault_t fault;
+      fault.kind = kind;
+      fault.by_key = 1'b0;
+      fault.index = index;
+      fault.key = 0;
+      phy_faults.push_back(fault);
+    endfunction
+
+    function void phy_fault_at_line(int kind, int rank, int bg, int bank, int row, int col);
+      phy_fault_t fault;
+      fault.kind = kind;
+      fault.by_key = 1'b1;
+      fault.index = -1;
+      fault.key = location(rank, bg, bank, row, col);
+      phy_faults.push_back(fault);
+    endfunction
+
+    function new(string instance_name, int rank_count, int bg_count, int init_length, int rl, int wl,
+                 int slack, int limit);
+      name = instance_name;
+      if (name.len() > 12 && name.substr(name.len() - 12, name.len() - 1) == ".unnamedblk1")
+        name = name.substr(0, name.len() - 13);
+      ranks = rank_count;
+      bgs = bg_count;
+      init_cycles = init_length;
+      slack_cycles = slack;
+      print_limit = limit;
+      read_latency = rl;
+      write_latency = wl;
+      timing[T_RCD] = 41;
+      timing[T_RP] = 41;
+      timing[T_RAS] = 82;
+      timing[T_RC] = 123;
+      timing[T_RRD_S] = 8;
+      timing[T_RRD_L] = 13;
+      timing[T_CCD_S] = 8;
+      timing[T_CCD_L] = 13;
+      timing[T_FAW] = 32;
+      timing[T_WTR_S] = 55;
+      timing[T_WTR_L] = 74;
+      timing[T_RTW] = 12;
+      timing[T_RTP] = 20;
+      timing[T_WR] = 125;
+      timing[T_RANK] = 10;
+      timing[T_RFC1] = 756;
+      timing[T_RFCSB] = 333;
+      ref_fgr = 1'b1;
+      ref_sb_en = 1'b1;
+      ref_postpone = 4;
+      ref_pullin = 4;
+      ref_interval_nck = 9984;
+      ref_interval2_nck = 4992;
+      rate = 0;
+      refresh_check = 1'b1;
+      unwritten_mode = UNWRITTEN_RANDOM;
+      violations = 0;
+      foreach (violation_counts[k]) violation_counts[k] = 0;
+      cycle = -1;
+      seq = 0;
+      read_index = 0;
+      reset_seen = 1'b0;
+      reset_previous = 1'b0;
+      init_count = 0;
+      init_done = 1'b0;
+      out_valid = 1'b0;
+      out_data = '0;
+      clear_state();
+    endfunction
+
+    // one rising edge with the inputs of the cycle that it ends
+    function void clock(bit rst_n, logic [`LH_CMD_W-1:0] cmd0, logic [`LH_CMD_W-1:0] cmd1,
+                        bit wdata_valid, burst_t wdata);
+      cycle++;
+      in_wdata_valid = wdata_valid;
+      in_wdata = wdata;
+      if (!rst_n) begin
+        if (reset_previous && (cmd0[`LH_C_PHASE-1:`LH_C_OP] != `LH_OP_NOP ||
+                               cmd1[`LH_C_PHASE-1:`LH_C_OP] != `LH_OP_NOP || wdata_valid))
+          flag(V_INIT, "command or write data during reset");
+        reset_seen = 1'b1;
+        reset_previous = 1'b1;
+        clear_state();
+        init_count = 0;
+        init_done = 1'b0;
+        out_valid = 1'b0;
+        return;
+      end
+      reset_previous = 1'b0;
+      if (!reset_seen) return;
+      if (!init_done && wdata_valid) flag(V_INIT, "write data before init done");
+      if (init_done) write_data();
+      command(cmd0, 0);
+      command(cmd1, 1);
+      if (init_done) refresh_tick(cycle * 8);
+      drive_read(cycle + 1);
+      if (!init_done) begin
+        init_count++;
+        if (init_count >= init_cycles) begin
+          init_done = 1'b1;
+          for (int r = 0; r < ranks; r++) refresh_start(r, (cycle + 1) * 8);
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

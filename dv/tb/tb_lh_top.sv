@@ -1,0 +1,1216 @@
+`include "lh_defs.vh"
+
+module tb_lh_top;
+  import lh_ddr5_pkg::*;
+  import tb_lh_top_pkg::*;
+
+  localparam int SUBCH = `LH_SUBCH;
+  localparam int INIT_CYCLES = 100;
+`ifdef LH_REDUCED
+  localparam bit REDUCED = 1'b1;
+`else
+  localparam bit REDUCED = 1'b0;
+`endif
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  bit checking;
+  int reset_cycles;
+  string mode;
+  int errors;
+  longint watchdog;
+
+  tb_lh_top_axi_if axi0 ();
+  tb_lh_top_axi_if axi1 ();
+  tb_lh_top_axi_if axi2 ();
+  tb_lh_top_axi_if axi3 ();
+  axi_agent agents[4];
+
+  logic irq;
+  logic s_apb_psel;
+  logic s_apb_penable;
+  logic s_apb_pwrite;
+  logic [`LH_APB_ADDR_W-1:0] s_apb_paddr;
+  logic [31:0] s_apb_pwdata;
+  logic [3:0] s_apb_pstrb;
+  logic [31:0] s_apb_prdata;
+  logic s_apb_pready;
+  logic s_apb_pslverr;
+
+  logic [`LH_CMD_W-1:0] phy_cmd0[2];
+  logic [`LH_CMD_W-1:0] phy_cmd1[2];
+  logic phy_wdata_valid[2];
+  logic [`LH_BURST_W-1:0] phy_wdata[2];
+  logic phy_rdata_valid[2];
+  logic [`LH_BURST_W-1:0] phy_rdata[2];
+  logic phy_init_done[2];
+
+  lh_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cg_test_en(1'b0),
+      .temp_rate(2'b00),
+      .irq(irq),
+      .s_axi0_awid(axi0.awid),
+      .s_axi0_awaddr(axi0.awaddr),
+      .s_axi0_awlen(axi0.awlen),
+      .s_axi0_awsize(axi0.awsize),
+      .s_axi0_awburst(axi0.awburst),
+      .s_axi0_awlock(axi0.awlock),
+      .s_axi0_awcache(axi0.awcache),
+      .s_axi0_awprot(axi0.awprot),
+      .s_axi0_awqos(axi0.awqos),
+      .s_axi0_awvalid(axi0.awvalid),
+      .s_axi0_awready(axi0.awready),
+      .s_axi0_wdata(axi0.wdata),
+      .s_axi0_wstrb(axi0.wstrb),
+      .s_axi0_wlast(axi0.wlast),
+      .s_axi0_wvalid(axi0.wvalid),
+      .s_axi0_wready(axi0.wready),
+      .s_axi0_bid(axi0.bid),
+      .s_axi0_bresp(axi0.bresp),
+      .s_axi0_bvalid(axi0.bvalid),
+      .s_axi0_bready(axi0.bready),
+      .s_axi0_arid(axi0.arid),
+      .s_axi0_araddr(axi0.araddr),
+      .s_axi0_arlen(axi0.arlen),
+      .s_axi0_arsize(axi0.arsize),
+      .s_axi0_arburst(axi0.arburst),
+      .s_axi0_arlock(axi0.arlock),
+      .s_axi0_arcache(axi0.arcache),
+      .s_axi0_arprot(axi0.arprot),
+      .s_axi0_arqos(axi0.arqos),
+      .s_axi0_arvalid(axi0.arvalid),
+      .s_axi0_arready(axi0.arready),
+      .s_axi0_rid(axi0.rid),
+      .s_axi0_rdata(axi0.rdata),
+      .s_axi0_rresp(axi0.rresp),
+      .s_axi0_rlast(axi0.rlast),
+      .s_axi0_rvalid(axi0.rvalid),
+      .s_axi0_rready(axi0.rready),
+      .s_axi1_awid(axi1.awid),
+      .s_axi1_awaddr(axi1.awaddr),
+      .s_axi1_awlen(axi1.awlen),
+      .s_axi1_awsize(axi1.awsize),
+      .s_axi1_awburst(axi1.awburst),
+      .s_axi1_awlock(axi1.awlock),
+      .s_axi1_awcache(axi1.awcache),
+      .s_axi1_awprot(axi1.awprot),
+      .s_axi1_awqos(axi1.awqos),
+      .s_axi1_awvalid(axi1.awvalid),
+      .s_axi1_awready(axi1.awready),
+      .s_axi1_wdata(axi1.wdata),
+      .s_axi1_wstrb(axi1.wstrb),
+      .s_axi1_wlast(axi1.wlast),
+      .s_axi1_wvalid(axi1.wvalid),
+      .s_axi1_wready(axi1.wready),
+      .s_axi1_bid(axi1.bid),
+      .s_axi1_bresp(axi1.bresp),
+      .s_axi1_bvalid(axi1.bvalid),
+      .s_axi1_bready(axi1.bready),
+      .s_axi1_arid(axi1.arid),
+      .s_axi1_araddr(axi1.araddr),
+      .s_axi1_arlen(axi1.arlen),
+      .s_axi1_arsize(axi1.arsize),
+      .s_axi1_arburst(axi1.arburst),
+      .s_axi1_arlock(axi1.arlock),
+      .s_axi1_arcache(axi1.arcache),
+      .s_axi1_arprot(axi1.arprot),
+      .s_axi1_arqos(axi1.arqos),
+      .s_axi1_arvalid(axi1.arvalid),
+      .s_axi1_arready(axi1.arready),
+      .s_axi1_rid(axi1.rid),
+      .s_axi1_rdata(axi1.rdata),
+      .s_axi1_rresp(axi1.rresp),
+      .s_axi1_rlast(axi1.rlast),
+      .s_axi1_rvalid(axi1.rvalid),
+      .s_axi1_rready(axi1.rready),
+      .s_axi2_awid(axi2.awid),
+      .s_axi2_awaddr(axi2.awaddr),
+      .s_axi2_awlen(axi2.awlen),
+      .s_axi2_awsize(axi2.awsize),
+      .s_axi2_awburst(axi2.awburst),
+      .s_axi2_awlock(axi2.awlock),
+      .s_axi2_awcache(axi2.awcache),
+      .s_axi2_awprot(axi2.awprot),
+      .s_axi2_awqos(axi2.awqos),
+      .s_axi2_awvalid(axi2.awvalid),
+      .s_axi2_awready(axi2.awready),
+      .s_axi2_wdata(axi2.wdata),
+      .s_axi2_wstrb(axi2.wstrb),
+      .s_axi2_wlast(axi2.wlast),
+      .s_axi2_wvalid(axi2.wvalid),
+      .s_axi2_wready(axi2.wready),
+      .s_axi2_bid(axi2.bid),
+      .s_axi2_bresp(axi2.bresp),
+      .s_axi2_bvalid(axi2.bvalid),
+      .s_axi2_bready(axi2.bready),
+      .s_axi2_arid(axi2.arid),
+      .s_axi2_araddr(axi2.araddr),
+      .s_axi2_arlen(axi2.arlen),
+      .s_axi2_arsize(axi2.arsize),
+      .s_axi2_arburst(axi2.arburst),
+      .s_axi2_arlock(axi2.arlock),
+      .s_axi2_arcache(axi2.arcache),
+      .s_axi2_arprot(axi2.arprot),
+      .s_axi2_arqos(axi2.arqos),
+      .s_axi2_arvalid(axi2.arvalid),
+      .s_axi2_arready(axi2.arready),
+      .s_axi2_rid(axi2.rid),
+      .s_axi2_rdata(axi2.rdata),
+      .s_axi2_rresp(axi2.rresp),
+      .s_axi2_rlast(axi2.rlast),
+      .s_axi2_rvalid(axi2.rvalid),
+      .s_axi2_rready(axi2.rready),
+      .s_axi3_awid(axi3.awid),
+      .s_axi3_awaddr(axi3.awaddr),
+      .s_axi3_awlen(axi3.awlen),
+      .s_axi3_awsize(axi3.awsize),
+      .s_axi3_awburst(axi3.awburst),
+      .s_axi3_awlock(axi3.awlock),
+      .s_axi3_awcache(axi3.awcache),
+      .s_axi3_awprot(axi3.awprot),
+      .s_axi3_awqos(axi3.awqos),
+      .s_axi3_awvalid(axi3.awvalid),
+      .s_axi3_awready(axi3.awready),
+      .s_axi3_wdata(axi3.wdata),
+      .s_axi3_wstrb(axi3.wstrb),
+      .s_axi3_wlast(axi3.wlast),
+      .s_axi3_wvalid(axi3.wvalid),
+      .s_axi3_wready(axi3.wready),
+      .s_axi3_bid(axi3.bid),
+      .s_axi3_bresp(axi3.bresp),
+      .s_axi3_bvalid(axi3.bvalid),
+      .s_axi3_bready(axi3.bready),
+      .s_axi3_arid(axi3.arid),
+      .s_axi3_araddr(axi3.araddr),
+      .s_axi3_arlen(axi3.arlen),
+      .s_axi3_arsize(axi3.arsize),
+      .s_axi3_arburst(axi3.arburst),
+      .s_axi3_arlock(axi3.arlock),
+      .s_axi3_arcache(axi3.arcache),
+      .s_axi3_arprot(axi3.arprot),
+      .s_axi3_arqos(axi3.arqos),
+      .s_axi3_arvalid(axi3.arvalid),
+      .s_axi3_arready(axi3.arready),
+      .s_axi3_rid(axi3.rid),
+      .s_axi3_rdata(axi3.rdata),
+      .s_axi3_rresp(axi3.rresp),
+      .s_axi3_rlast(axi3.rlast),
+      .s_axi3_rvalid(axi3.rvalid),
+      .s_axi3_rready(axi3.rready),
+      .m_phy0_cmd0(phy_cmd0[0]),
+      .m_phy0_cmd1(phy_cmd1[0]),
+      .m_phy0_wdata_valid(phy_wdata_valid[0]),
+      .m_phy0_wdata(phy_wdata[0]),
+      .m_phy0_rdata_valid(phy_rdata_valid[0]),
+      .m_phy0_rdata(phy_rdata[0]),
+      .m_phy0_init_done(phy_init_done[0]),
+`ifndef LH_REDUCED
+      .m_phy1_cmd0(phy_cmd0[1]),
+      .m_phy1_cmd1(phy_cmd1[1]),
+      .m_phy1_wdata_valid(phy_wdata_valid[1]),
+      .m_phy1_wdata(phy_wdata[1]),
+      .m_phy1_rdata_valid(phy_rdata_valid[1]),
+      .m_phy1_rdata(phy_rdata[1]),
+      .m_phy1_init_done(phy_init_done[1]),
+`endif
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(3'b000),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr)
+  );
+
+  lh_ddr5_model #(
+      .RANKS(`LH_RANKS),
+      .BGS(`LH_BGS),
+      .INIT_CYCLES(INIT_CYCLES)
+  ) dram0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd0(phy_cmd0[0]),
+      .cmd1(phy_cmd1[0]),
+      .wdata_valid(phy_wdata_valid[0]),
+      .wdata(phy_wdata[0]),
+      .rdata_valid(phy_rdata_valid[0]),
+      .rdata(phy_rdata[0]),
+      .init_done(phy_init_done[0])
+  );
+
+`ifndef LH_REDUCED
+  lh_ddr5_model #(
+      .RANKS(`LH_RANKS),
+      .BGS(`LH_BGS),
+      .INIT_CYCLES(INIT_CYCLES)
+  ) dram1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd0(phy_cmd0[1]),
+      .cmd1(phy_cmd1[1]),
+      .wdata_valid(phy_wdata_valid[1]),
+      .wdata(phy_wdata[1]),
+      .rdata_valid(phy_rdata_valid[1]),
+      .rdata(phy_rdata[1]),
+      .init_done(phy_init_done[1])
+  );
+`else
+  assign phy_init_done[1] = 1'b1;
+  assign phy_rdata_valid[1] = 1'b0;
+  assign phy_rdata[1] = '0;
+  assign phy_cmd0[1] = '0;
+  assign phy_cmd1[1] = '0;
+`endif
+
+  // configuration sequences in C queue their writes here
+  import "DPI-C" context function void tb_lh_top_configure(input int fgr, input int sb_en, input int refi,
+                                                   input int refi2, input int enable);
+  import "DPI-C" context function void tb_lh_top_enable();
+  export "DPI-C" function apb_write;
+
+  int apb_address_queue[$];
+  int apb_data_queue[$];
+
+  function automatic void apb_write(int addr, int data);
+    apb_address_queue.push_back(addr);
+    apb_data_queue.push_back(data);
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) begin
+      $display("TEST FAILED: watchdog at cycle %0d in mode %s", cycle, mode);
+      report_state();
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // agents sample at the rising edge and drive at the falling edge
+  // the first cycle of a synchronous reset still shows the state from before it
+  always @(posedge clk) begin
+    if (checking)
+      foreach (agents[p]) begin
+        agents[p].now = cycle;
+        if (rst_n) agents[p].sample();
+        else if (reset_cycles > 0 && axi_ready_or_valid(p)) agents[p].fail("ready or valid during reset");
+      end
+    if (!rst_n) begin
+      checking <= 1'b1;
+      reset_cycles <= reset_cycles + 1;
+    end else begin
+      reset_cycles <= 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    foreach (agents[p]) if (agents[p] != null && rst_n) agents[p].drive();
+  end
+
+  function automatic bit axi_ready_or_valid(int p);
+    case (p)
+      0: return axi0.awready | axi0.wready | axi0.arready | axi0.bvalid | axi0.rvalid;
+      1: return axi1.awready | axi1.wready | axi1.arready | axi1.bvalid | axi1.rvalid;
+      2: return axi2.awready | axi2.wready | axi2.arready | axi2.bvalid | axi2.rvalid;
+      default: return axi3.awready | axi3.wready | axi3.arready | axi3.bvalid | axi3.rvalid;
+    endcase
+  endfunction
+
+  // apb master, one transfer at a time from the falling edge
+  task automatic apb_access(bit write, int addr, int data, output int read_data, output bit error);
+    @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = write;
+    s_apb_paddr = addr[`LH_APB_ADDR_W-1:0];
+    s_apb_pwdata = data;
+    s_apb_pstrb = 4'hf;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    do @(posedge clk); while (!s_apb_pready);
+    read_data = s_apb_prdata;
+    error = s_apb_pslverr;
+    @(negedge clk);
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+  endtask
+
+  task automatic apb_run_queue();
+    int read_data;
+    bit error;
+    while (apb_address_queue.size() > 0) begin
+      int addr;
+      int data;
+      addr = apb_address_queue.pop_front();
+      data = apb_data_queue.pop_front();
+      apb_access(1'b1, addr, data, read_data, error);
+      if (error) begin
+        errors++;
+        $display("ERROR APB write %h = %h: PSLVERR", addr, data);
+      end
+    end
+  endtask
+
+  task automatic apb_read(int addr, output int data);
+    bit error;
+    apb_access(1'b0, addr, 0, data, error);
+  endtask
+
+  function automatic void models_config(bit fgr, bit sb_en, int refi_cycles, int refi2_cycles);
+    dram0.set_refresh(fgr, sb_en, 4, 4, refi_cycles * 8, refi2_cycles * 8);
+    dram0.set_unwritten(UNWRITTEN_ZERO);
+`ifndef LH_REDUCED
+    dram1.set_refresh(fgr, sb_en, 4, 4, refi_cycles * 8, refi2_cycles * 8);
+    dram1.set_unwritten(UNWRITTEN_ZERO);
+`endif
+  endfunction
+
+  function automatic int model_violations();
+    int total;
+    total = dram0.violation_total();
+`ifndef LH_REDUCED
+    total += dram1.violation_total();
+`endif
+    return total;
+  endfunction
+
+  function automatic void report_state();
+    foreach (agents[p]) begin
+      $display("port %0d: %0d reads and %0d writes done, idle %0d, %0d errors", p,
+               agents[p].reads_done, agents[p].writes_done, agents[p].idle(), agents[p].errors);
+      $display("port %0d: AW %0d queued %0d presented, W %0d bursts, B %0d, AR %0d queued %0d presented, R %0d",
+               p, agents[p].write_queue.size(), agents[p].aw_current != null,
+               agents[p].write_data_queue.size(), agents[p].write_response_queue.size(),
+               agents[p].read_queue.size(), agents[p].ar_current != null,
+               agents[p].reads_outstanding);
+      foreach (agents[p].reads_out[id])
+        if (agents[p].reads_out[id].size() > 0)
+          $display("port %0d: id %0d oldest read %h len %0d size %0d kind %0d, %0d beats back, AR at %0d",
+                   p, id, agents[p].reads_out[id][0].address, agents[p].reads_out[id][0].length,
+                   agents[p].reads_out[id][0].size, agents[p].reads_out[id][0].kind,
+                   agents[p].reads_out[id][0].beats_done, agents[p].reads_out[id][0].start_time);
+      if (agents[p].write_response_queue.size() > 0)
+        $display("port %0d: oldest write %h len %0d size %0d kind %0d, %0d beats sent, AW at %0d", p,
+                 agents[p].write_response_queue[0].address, agents[p].write_response_queue[0].length,
+                 agents[p].write_response_queue[0].size, agents[p].write_response_queue[0].kind,
+                 agents[p].write_response_queue[0].beats_done,
+                 agents[p].write_response_queue[0].start_time);
+    end
+    dram0.report();
+`ifndef LH_REDUCED
+    dram1.report();
+`endif
+  endfunction
+
+  // reset, configure and open the ports
+  task automatic bring_up(bit fgr, bit sb_en, int refi, int refi2);
+    models_config(fgr, sb_en, refi, refi2);
+    foreach (agents[p]) begin
+      agents[p].reset_port();
+      agents[p].ports_open = 1'b0;
+    end
+    lh_mem_reset();
+    rst_n = 1'b0;
+    repeat (20) @(negedge clk);
+    rst_n = 1'b1;
+    tb_lh_top_configure(fgr, sb_en, refi, refi2, 0);
+    apb_run_queue();
+    while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
+    tb_lh_top_enable();
+    apb_run_queue();
+    foreach (agents[p]) agents[p].ports_open = 1'b1;
+  endtask
+
+  task automatic wait_idle(longint limit);
+    longint start;
+    start = cycle;
+    while (!(agents[0].idle() && agents[1].idle() && agents[2].idle() && agents[3].idle())) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        errors++;
+        $display("ERROR traffic did not drain within %0d cycles", limit);
+        report_state();
+        return;
+      end
+    end
+  endtask
+
+  function automatic longint capacity_lines();
+    // default map: 16 row bits, two ranks in the full build
+    return longint'(1) << ((REDUCED ? 0 : 1) + (REDUCED ? 1 : 3) + 2 + 7 + (REDUCED ? 0 : 1) + 16);
+  endfunction
+
+  function automatic axi_burst make_burst(bit is_write, int id, longint address, int length,
+                                          int size, int kind, int qos);
+    axi_burst burst;
+    burst = new();
+    burst.is_write = is_write;
+    burst.id = id;
+    burst.address = address;
+    burst.length = length;
+    burst.size = size;
+    burst.kind = kind;
+    burst.qos = qos;
+    burst.beats_done = 0;
+    burst.start_time = -1;
+    burst.done = 1'b0;
+    return burst;
+  endfunction
+
+  // a random burst inside lines [base, base + span)
+  function automatic axi_burst random_burst(bit is_write, longint base, longint span, int qos);
+    int size;
+    int length;
+    int kind;
+    longint address;
+    axi_burst burst;
+    size = ($urandom % 4 == 0) ? $urandom % 7 : 6;
+    kind = $urandom % 3;
+    length = (kind == `LH_BURST_WRAP) ? (2 << ($urandom % 4)) : 1 + $urandom % 8;
+    if (kind == `LH_BURST_INCR && $urandom % 16 == 0) length = 1 + $urandom % 64;
+    address = (base + $urandom % span) * 64 + ($urandom % 64);
+    burst = make_burst(is_write, $urandom % 4, address, length, size, kind, qos);
+    return burst;
+  endfunction
+
+  function automatic void queue(int port, axi_burst burst);
+    agents[port].queue_burst(burst);
+    if (burst.is_write && $urandom % 4 == 0) begin
+      // partial strobes over some beats
+      foreach (burst.beat_strb[n]) burst.beat_strb[n] &= {$urandom, $urandom};
+      burst.build_lines(agents[port].capacity);
+    end
+  endfunction
+
+  function automatic void set_backpressure(int gap, int ready);
+    foreach (agents[p]) begin
+      agents[p].aw_gap_percent = gap;
+      agents[p].w_gap_percent = gap;
+      agents[p].ar_gap_percent = gap;
+      agents[p].b_ready_percent = ready;
+      agents[p].r_ready_percent = ready;
+    end
+  endfunction
+
+  // a failed device on the whole row of a line: one bad symbol per codeword, so reads are corrected
+  function automatic void fail_device_row(longint line, int device);
+    int sub;
+    int addr;
+    int decerr;
+    int row;
+    lh_map_dpi_decode(line, sub, addr, decerr);
+    row = (addr >> 7) & 16'hffff;
+    if (sub == 0)
+      dram0.fail_device(device, 1'b1, 4'h0, addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, row, row);
+`ifndef LH_REDUCED
+    else
+      dram1.fail_device(device, 1'b1, 4'h0, addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, row, row);
+`endif
+  endfunction
+
+  // stored bit errors in two devices of one codeword through the default map
+  function automatic void poison_line(longint line, int first_device, int second_device);
+    int sub;
+    int addr;
+    int decerr;
+    bit [639:0] mask;
+    lh_map_dpi_decode(line, sub, addr, decerr);
+    mask = '0;
+    for (int k = 0; k < 8; k++) begin
+      mask[2*k*40+first_device*4] = 1'b1;
+      mask[2*k*40+second_device*4+1] = 1'b1;
+    end
+    if (first_device != second_device && lh_ecc_check(mask) != 2)
+      $display("note: error pattern is not detected as uncorrectable");
+    if (sub == 0)
+      dram0.flip_bits(addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, (addr >> 7) & 16'hffff,
+                      addr & 7'h7f, mask);
+`ifndef LH_REDUCED
+    else
+      dram1.flip_bits(addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, (addr >> 7) & 16'hffff,
+                      addr & 7'h7f, mask);
+`endif
+    lh_mem_poison(line, 1);
+  endfunction
+
+
+  // make target of a mode in this build
+  function automatic string test_name(string name);
+    return {REDUCED ? "top_reduced_" : "top_", name};
+  endfunction
+
+  // direct register write from a test
+  task automatic apb_set(int addr, int data);
+    apb_write(addr, data);
+    apb_run_queue();
+  endtask
+
+  // every queue and port empty, so every WR has reached the DRAM
+  task automatic wait_quiescent(longint limit);
+    int status;
+    longint start;
+    start = cycle;
+    do begin
+      apb_read(`LH_REG_STATUS, status);
+      if (cycle - start > limit) begin
+        errors++;
+        $display("ERROR STATUS.QUIESCENT not seen within %0d cycles", limit);
+        return;
+      end
+    end while (!status[6]);
+  endtask
+
+  // the DRAM model holds the coded line at the location that the default map gives
+  task automatic wait_stored(longint line, bit [511:0] data, longint limit);
+    int sub;
+    int addr;
+    int decerr;
+    bit found;
+    bit [639:0] coded;
+    burst_t stored;
+    longint start;
+    lh_map_dpi_decode(line, sub, addr, decerr);
+    lh_ecc_encode(data, coded);
+    start = cycle;
+    forever begin
+      if (sub == 0)
+        found = dram0.peek(addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, (addr >> 7) & 16'hffff,
+                           addr & 7'h7f, stored);
+`ifndef LH_REDUCED
+      else
+        found = dram1.peek(addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, (addr >> 7) & 16'hffff,
+                           addr & 7'h7f, stored);
+`endif
+      if (found && stored == coded) return;
+      if (cycle - start > limit) begin
+        errors++;
+        $display("ERROR line %h: its WR is not in the DRAM model at subchannel %0d address %h", line,
+                 sub, addr);
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // line address of a DRAM location, rank 0 and the default map
+  function automatic longint line_at(int sub, int bg, int bank, int row, int col);
+    if (REDUCED)
+      return (longint'(row) << 10) | (longint'(col) << 3) | (longint'(bank) << 1) | longint'(bg & 1);
+    return (longint'(row) << 14) | (longint'(col) << 6) | (longint'(bank) << 4) | (longint'(bg) << 1) |
+        longint'(sub);
+  endfunction
+
+  function automatic axi_burst line_burst(bit is_write, int id, longint line, int qos);
+    return make_burst(is_write, id, line * 64, 1, 6, `LH_BURST_INCR, qos);
+  endfunction
+
+  task automatic wait_done(axi_burst burst, longint limit, string what);
+    longint start;
+    start = cycle;
+    while (!burst.done) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        errors++;
+        $display("ERROR %s not complete within %0d cycles", what, limit);
+        report_state();
+        return;
+      end
+    end
+  endtask
+
+  // full-line write of fresh data, returned once its B is in
+  task automatic write_line(int port, int id, longint line, output bit [511:0] data);
+    axi_burst burst;
+    burst = line_burst(1'b1, id, line, 0);
+    agents[port].queue_burst(burst);
+    data = burst.line_data[0];
+    wait_done(burst, 5000, "line write");
+  endtask
+
+  // background streams that keep a port's queue topped up until background_on falls
+  bit background_on;
+
+  task automatic stream(int port, bit is_write, int bg_low, int bg_count, int depth, int qos);
+    int n;
+    n = 0;
+    while (background_on) begin
+      while (agents[port].read_queue.size() + agents[port].write_queue.size() < depth) begin
+        longint line;
+        int bg;
+        bg = REDUCED ? 1 : bg_low + n % bg_count;
+        line = line_at(n % 2, bg, (n / 2) % 4, 200 + port * 64 + (n / 64) % 64, n % 128);
+        agents[port].queue_burst(line_burst(is_write, port + 8, line, qos));
+        n++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic stop_background(longint limit);
+    background_on = 1'b0;
+    @(negedge clk);
+    foreach (agents[p]) begin
+      agents[p].write_queue.delete();
+      agents[p].read_queue.delete();
+    end
+    wait_idle(limit);
+  endtask
+
+  // traffic modes
+  task automatic run_smoke();
+    for (int p = 0; p < 4; p++) queue(p, make_burst(1'b1, p, longint'(p) * 4096 + 64, 1, 6, 1, 0));
+    wait_idle(5000);
+    for (int p = 0; p < 4; p++) queue(p, make_burst(1'b0, p, longint'(p) * 4096 + 64, 1, 6, 1, 0));
+    wait_idle(5000);
+  endtask
+
+  task automatic run_random(int bursts);
+    set_backpressure(20, 70);
+    for (int i = 0; i < bursts; i++) begin
+      for (int p = 0; p < 4; p++) begin
+        bit is_write;
+        is_write = ($urandom % 2 == 0);
+        // a small shared region gives same-line traffic from every port
+        if ($urandom % 2 == 0) queue(p, random_burst(is_write, 0, 32, $urandom % 16));
+        else queue(p, random_burst(is_write, 4096 + p * 1024, 1024, $urandom % 16));
+      end
+      if (i % 16 == 15) wait_idle(20000);
+    end
+    wait_idle(20000);
+    set_backpressure(0, 100);
+  endtask
+
+  task automatic run_decerr();
+    longint top;
+    top = capacity_lines();
+    queue(0, make_burst(1'b1, 1, (top + 5) * 64, 4, 6, 1, 0));
+    queue(1, make_burst(1'b0, 2, (top + 5) * 64, 4, 6, 1, 0));
+    // a burst across the top of the range: the in-range lines are written
+    queue(2, make_burst(1'b1, 3, (top - 2) * 64, 4, 6, 1, 0));
+    wait_idle(5000);
+    queue(2, make_burst(1'b0, 3, (top - 2) * 64, 4, 6, 1, 0));
+    queue(3, make_burst(1'b0, 4, longint'(1) << 39, 2, 6, 1, 0));
+    wait_idle(5000);
+  endtask
+
+  task automatic run_ue();
+    axi_burst first_writes[4];
+    axi_burst row_write;
+    // write four lines, then make two of them uncorrectable
+    for (int i = 0; i < 4; i++) begin
+      first_writes[i] = line_burst(1'b1, 0, i + 100, 0);
+      agents[0].queue_burst(first_writes[i]);
+    end
+    // B of a full write comes at insertion, so the flips wait for the WR to reach the DRAM
+    wait_idle(5000);
+    wait_quiescent(5000);
+    wait_stored(100, first_writes[0].line_data[0], 5000);
+    wait_stored(102, first_writes[2].line_data[0], 5000);
+    poison_line(100, 1, 2);
+    poison_line(102, 0, 7);
+    for (int i = 0; i < 4; i++) queue(1, make_burst(1'b0, 1, longint'(i + 100) * 64, 1, 6, 1, 0));
+    wait_idle(5000);
+
+    // a partial write over a bad line is dropped, so the line stays bad
+    begin
+      axi_burst partial;
+      partial = make_burst(1'b1, 5, 100 * 64 + 8, 1, 3, 1, 0);
+      queue(2, partial);
+    end
+    wait_idle(5000);
+    queue(1, make_burst(1'b0, 1, 100 * 64, 1, 6, 1, 0));
+    wait_idle(5000);
+
+    // a failed device alone is corrected, and with a bit error in another device it is not
+    row_write = line_burst(1'b1, 0, 103 + 128, 0);
+    agents[0].queue_burst(row_write);
+    wait_idle(5000);
+    wait_quiescent(5000);
+    wait_stored(103 + 128, row_write.line_data[0], 5000);
+    fail_device_row(103, 3);
+    queue(1, make_burst(1'b0, 2, longint'(103 + 128) * 64, 1, 6, 1, 0));
+    wait_idle(5000);
+    poison_line(103, 6, 6);
+    queue(1, make_burst(1'b0, 2, 103 * 64, 1, 6, 1, 0));
+    wait_idle(5000);
+    dram0.clear_device_faults();
+`ifndef LH_REDUCED
+    dram1.clear_device_faults();
+`endif
+
+    // a full write makes it good again
+    queue(3, make_burst(1'b1, 6, 100 * 64, 1, 6, 1, 0));
+    wait_idle(5000);
+    queue(1, make_burst(1'b0, 1, 100 * 64, 1, 6, 1, 0));
+    wait_idle(5000);
+  endtask
+
+  task automatic run_phy_err();
+    set_backpressure(10, 90);
+    for (int i = 0; i < 64; i++) queue(i % 4, make_burst(1'b1, 0, longint'(i) * 64, 1, 6, 1, 0));
+    wait_idle(10000);
+    foreach (agents[p]) agents[p].allow_slverr = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 64; i++) queue(i % 4, make_burst(1'b0, i % 3, longint'(i) * 64, 1, 6, 1, 0));
+      // a partial write whose merge read is in the stream
+      queue(1, make_burst(1'b1, 7, longint'(8 + round) * 64 + 4, 1, 2, 1, 0));
+      repeat (40) @(negedge clk);
+      dram0.phy_fault_at_read(round, dram0.reads_issued() + 2);
+`ifndef LH_REDUCED
+      dram1.phy_fault_at_read((round + 1) % 3, dram1.reads_issued() + 3);
+`endif
+      wait_idle(20000);
+    end
+    foreach (agents[p]) agents[p].allow_slverr = 1'b0;
+    repeat (100) @(negedge clk);
+    for (int i = 0; i < 64; i++) queue(i % 4, make_burst(1'b0, 0, longint'(i) * 64, 1, 6, 1, 0));
+    wait_idle(10000);
+    set_backpressure(0, 100);
+  endtask
+
+  task automatic run_reset();
+    // reset in mid-traffic, during a refresh and with banks open
+    for (int round = 0; round < 3; round++) begin
+      int op;
+      for (int i = 0; i < 32; i++)
+        queue(i % 4, random_burst($urandom % 2 == 0, 0, 256, 0));
+      if (round == 0) repeat (200) @(negedge clk);
+      else begin
+        do begin
+          @(negedge clk);
+          op = int'(phy_cmd0[0][3:0]);
+        end while (round == 1 ? (op != `LH_OP_REFAB && op != `LH_OP_REFSB) : op != `LH_OP_ACT);
+        @(negedge clk);
+      end
+      $display("reset in round %0d at cycle %0d", round, cycle);
+      foreach (agents[p]) begin
+        agents[p].reset_port();
+        agents[p].ports_open = 1'b0;
+      end
+      lh_mem_reset();
+      rst_n = 1'b0;
+      repeat (16) @(negedge clk);
+      rst_n = 1'b1;
+
+      // an access in the first cycle after reset waits for init done and the enable bit
+      queue(0, make_burst(1'b0, 1, 64, 1, 6, 1, 0));
+      tb_lh_top_configure(1, 1, 1248, 624, 0);
+      apb_run_queue();
+      while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
+      repeat (10) @(negedge clk);
+      tb_lh_top_enable();
+      apb_run_queue();
+      foreach (agents[p]) agents[p].ports_open = 1'b1;
+      wait_idle(10000);
+    end
+    run_random(8);
+  endtask
+
+  task automatic run_bandwidth(bit sequential, output real percent);
+    longint start;
+    longint bytes;
+    longint lines;
+    longint peak;
+    peak = REDUCED ? 64 : 128;
+    start = cycle;
+    foreach (agents[p]) begin
+      agents[p].read_bytes = 0;
+      agents[p].write_bytes = 0;
+    end
+    if (sequential) begin
+      // each port streams its own region of 1 KiB bursts
+      for (int i = 0; i < 48; i++)
+        for (int p = 0; p < 4; p++)
+          queue(p, make_burst(1'b0, i % 8, (longint'(p) << 24) + longint'(i) * 1024, 16, 6, 1, 0));
+    end else begin
+      for (int i = 0; i < 768; i++)
+        for (int p = 0; p < 4; p++) begin
+          longint line;
+          line = {$urandom, $urandom} % capacity_lines();
+          // full-line writes: a partial write would add its merge read
+          agents[p].queue_burst(make_burst((i % 3) == 2, i % 8, line * 64, 1, 6, 1, 0));
+        end
+    end
+    wait_idle(100000);
+    bytes = 0;
+    foreach (agents[p]) bytes += agents[p].read_bytes + agents[p].write_bytes;
+    percent = 100.0 * real'(bytes) / real'((cycle - start) * peak);
+    $display("bandwidth: %0d bytes in %0d cycles, %0.1f%% of peak", bytes, cycle - start, percent);
+  endtask
+
+  task automatic run_refresh();
+    // traffic on the banks that REFSB and REFAB take, with short intervals in both modes
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 1) bring_up(0, 0, 200, 624);
+      for (int i = 0; i < 400; i++) begin
+        longint line;
+        // bank bits of the line address are zero, so every access meets bank index 0
+        line = (longint'($urandom % 4096) << 6) | longint'($urandom % 16);
+        queue(i % 4, make_burst(i % 3 == 0, i % 4, line * 64, 1, 6, 1, 0));
+        if (i % 32 == 31) wait_idle(20000);
+      end
+      wait_idle(20000);
+      repeat (2000) @(negedge clk);
+    end
+  endtask
+
+  task automatic run_qos_starve(longint bound);
+    longint worst;
+    worst = 0;
+    set_backpressure(0, 100);
+    for (int i = 0; i < 400; i++)
+      for (int p = 0; p < 3; p++)
+        queue(p, make_burst(i % 2, i % 4, (longint'(p) << 20) + longint'(i % 64) * 4096, 8, 6, 1, 15));
+    repeat (200) @(negedge clk);
+    for (int i = 0; i < 10; i++) begin
+      longint start;
+      queue(3, make_burst(1'b0, 9, longint'(i) * 64 + (longint'(3) << 20), 1, 6, 1, 0));
+      start = cycle;
+      while (agents[3].reads_done < i + 1 && cycle - start < 4 * bound) @(negedge clk);
+      if (cycle - start > worst) worst = cycle - start;
+    end
+    $display("low-class read latency under load: worst %0d cycles, bound %0d", worst, bound);
+    if (worst > bound) begin
+      errors++;
+      $display("ERROR low-class read took %0d cycles, bound %0d", worst, bound);
+    end
+    wait_idle(200000);
+  endtask
+
+
+  // R1 and ordering case a: two reads of one id and line, low class then high class, and a
+  // write from another port inserted after both
+  task automatic run_same_id_line();
+    longint x;
+    bit [511:0] old_data;
+    bit [511:0] new_data;
+    int new_first;
+    int runs;
+    x = line_at(0, 0, 0, 100, 5);
+    write_line(1, 3, x, old_data);
+    background_on = 1'b1;
+    fork
+      stream(2, 1'b0, 2, 4, 8, 15);
+      stream(3, 1'b0, 2, 4, 8, 15);
+    join_none
+    new_first = 0;
+    runs = 0;
+    for (int delay = 0; delay <= 40; delay += 2) begin
+      axi_burst first;
+      axi_burst second;
+      axi_burst write;
+      first = line_burst(1'b0, 1, x, 0);
+      second = line_burst(1'b0, 1, x, 15);
+      agents[0].queue_burst(first);
+      agents[0].queue_burst(second);
+      while (second.start_time < 0) @(negedge clk);
+      repeat (delay) @(negedge clk);
+      write = line_burst(1'b1, 4, x, 0);
+      agents[1].queue_burst(write);
+      new_data = write.line_data[0];
+      wait_done(first, 5000, "first read");
+      wait_done(second, 5000, "second read");
+      wait_done(write, 5000, "write");
+      runs++;
+      if (first.return_data == new_data) new_first++;
+      if (first.return_data == new_data && second.return_data == old_data) begin
+        errors++;
+        $display("ERROR delay %0d: first read returned the new line and the second the old", delay);
+      end
+      if (!(first.return_data inside {old_data, new_data}) ||
+          !(second.return_data inside {old_data, new_data})) begin
+        errors++;
+        $display("ERROR delay %0d: a read returned neither the old nor the new line", delay);
+      end
+      old_data = new_data;
+    end
+    $display("first read returned the new line in %0d of %0d runs", new_first, runs);
+    stop_background(20000);
+  endtask
+
+  // R2: a partial write and a read of its line while other ports stream full-line writes
+  task automatic run_partial_urgent(longint bound);
+    longint worst_read;
+    longint worst_write;
+    apb_set(`LH_REG_AGE_CAP, 4096);
+    background_on = 1'b1;
+    fork
+      stream(1, 1'b1, 2, 6, 8, 0);
+      stream(2, 1'b1, 2, 6, 8, 0);
+      stream(3, 1'b1, 2, 6, 8, 0);
+    join_none
+    repeat (500) @(negedge clk);
+    worst_read = 0;
+    worst_write = 0;
+    for (int i = 0; i < 8; i++) begin
+      axi_burst partial;
+      axi_burst read;
+      longint a;
+      a = line_at(0, 0, i % 4, 300 + i, 9);
+      partial = make_burst(1'b1, 2, a * 64 + 16, 4, 3, `LH_BURST_INCR, 0);
+      agents[0].queue_burst(partial);
+      while (partial.start_time < 0) @(negedge clk);
+      read = line_burst(1'b0, 5, a, 0);
+      agents[0].queue_burst(read);
+      wait_done(read, 4 * bound, "read behind the partial write");
+      wait_done(partial, 4 * bound, "partial write");
+      if (!read.done) read.end_time = cycle;
+      if (!partial.done) partial.end_time = cycle;
+      if (read.end_time - read.start_time > worst_read) worst_read = read.end_time - read.start_time;
+      if (partial.end_time - partial.start_time > worst_write)
+        worst_write = partial.end_time - partial.start_time;
+      repeat (100) @(negedge clk);
+    end
+    $display("under write streams: partial write B within %0d cycles, read within %0d, bound %0d",
+             worst_write, worst_read, bound);
+    if (worst_read > bound || worst_write > bound) begin
+      errors++;
+      $display("ERROR partial write or its read over the bound of %0d cycles", bound);
+    end
+    stop_background(50000);
+  endtask
+
+  // R3: port 0 writes full lines while ports 1 to 3 keep reads queued
+  task automatic run_single_writer(longint window, real target);
+    longint start;
+    longint bytes;
+    longint last_writes;
+    longint last_change;
+    longint longest_gap;
+    real percent;
+    background_on = 1'b1;
+    fork
+      stream(0, 1'b1, 0, 2, 8, 0);
+      stream(1, 1'b0, 2, 6, 16, 0);
+      stream(2, 1'b0, 2, 6, 16, 0);
+      stream(3, 1'b0, 2, 6, 16, 0);
+    join_none
+    repeat (2000) @(negedge clk);
+    start = cycle;
+    bytes = agents[0].write_bytes;
+    last_writes = agents[0].writes_done;
+    last_change = cycle;
+    longest_gap = 0;
+    while (cycle - start < window) begin
+      @(negedge clk);
+      if (agents[0].writes_done != last_writes) begin
+        last_writes = agents[0].writes_done;
+        last_change = cycle;
+      end
+      if (cycle - last_change > longest_gap) longest_gap = cycle - last_change;
+    end
+    bytes = agents[0].write_bytes - bytes;
+    percent = 100.0 * real'(bytes) / real'(window * (REDUCED ? 64 : 128));
+    $display("single writer: %0d bytes in %0d cycles, longest time without a B %0d cycles", bytes,
+             window, longest_gap);
+    $display("BANDWIDTH %s %0.1f%% target %0.1f%%", test_name("single_writer"), percent, target);
+    if (percent < target) begin
+      errors++;
+      $display("ERROR single writer bandwidth %0.1f%%, target %0.1f%%", percent, target);
+    end
+    stop_background(50000);
+  endtask
+
+  // ordering case d: a read waits on a partial write whose merge read waits behind an older
+  // full write of the line, with reads to other banks keeping read mode
+  task automatic run_merge_chain(longint bound);
+    longint worst;
+    apb_set(`LH_REG_AGE_CAP, 16'hffff);
+    apb_set(`LH_REG_SCHED_WM, (8 << 8) | 24);
+    background_on = 1'b1;
+    fork
+      stream(2, 1'b0, 2, 6, 12, 0);
+      stream(3, 1'b0, 2, 6, 12, 0);
+    join_none
+    repeat (300) @(negedge clk);
+    worst = 0;
+    for (int i = 0; i < 6; i++) begin
+      axi_burst full;
+      axi_burst partial;
+      axi_burst read;
+      bit [511:0] expected;
+      longint x;
+      x = line_at(0, 0, i % 4, 400 + i, 17);
+      full = line_burst(1'b1, 1, x, 0);
+      agents[0].queue_burst(full);
+      wait_done(full, 5000, "full write");
+      partial = make_burst(1'b1, 2, x * 64, 1, 6, `LH_BURST_INCR, 0);
+      agents[1].queue_burst(partial);
+      partial.beat_strb[0] = 64'h00ff_ff00_0f0f_00ff;
+      partial.build_lines(agents[1].capacity);
+      while (partial.start_time < 0) @(negedge clk);
+      // the read is inserted after the partial write, so it sees its bytes
+      repeat (30) @(negedge clk);
+      read = line_burst(1'b0, 3, x, 0);
+      agents[0].queue_burst(read);
+      wait_done(read, 4 * bound, "read behind the merge chain");
+      wait_done(partial, 20000, "partial write");
+      if (!read.done) read.end_time = cycle;
+      expected = full.line_data[0];
+      for (int j = 0; j < 64; j++)
+        if (partial.line_strb[0][j]) expected[j*8+:8] = partial.line_data[0][j*8+:8];
+      if (read.return_data != expected) begin
+        errors++;
+        $display("ERROR run %0d: read does not return the partial write over the full write", i);
+      end
+      if (read.end_time - read.start_time > worst) worst = read.end_time - read.start_time;
+    end
+    $display("merge chain: read latency worst %0d cycles, bound %0d, AGE_CAP 65535", worst, bound);
+    if (worst > bound) begin
+      errors++;
+      $display("ERROR read behind the merge chain took %0d cycles, bound %0d", worst, bound);
+    end
+    stop_background(50000);
+  endtask
+
+  // ordering case b: a read waits on a partial write whose merge read is uncorrectable
+  task automatic run_merge_ue(longint bound);
+    background_on = 1'b1;
+    fork
+      stream(2, 1'b0, 2, 6, 8, 0);
+      stream(3, 1'b1, 2, 6, 4, 0);
+    join_none
+    for (int i = 0; i < 4; i++) begin
+      axi_burst partial;
+      axi_burst read;
+      axi_burst again;
+      bit [511:0] data;
+      longint x;
+      x = line_at(0, 0, i % 4, 500 + i, 33);
+      write_line(0, 1, x, data);
+      background_on = 1'b0;
+      wait_idle(20000);
+      wait_quiescent(20000);
+      wait_stored(x, data, 5000);
+      poison_line(x, 2, 5);
+      background_on = 1'b1;
+      fork
+        stream(2, 1'b0, 2, 6, 8, 0);
+        stream(3, 1'b1, 2, 6, 4, 0);
+      join_none
+      partial = make_burst(1'b1, 2, x * 64 + 4, 1, 2, `LH_BURST_INCR, 0);
+      agents[0].queue_burst(partial);
+      while (partial.start_time < 0) @(negedge clk);
+      read = line_burst(1'b0, 4, x, 0);
+      agents[1].queue_burst(read);
+      wait_done(partial, bound, "partial write over an uncorrectable line");
+      wait_done(read, bound, "read behind the dropped partial write");
+      // the agents check SLVERR on B and R, and a full write then clears the line
+      write_line(0, 1, x, data);
+      again = line_burst(1'b0, 4, x, 0);
+      agents[1].queue_burst(again);
+      wait_done(again, bound, "read after the full write");
+      if (again.return_data != data) begin
+        errors++;
+        $display("ERROR run %0d: read after the full write does not return its data", i);
+      end
+    end
+    stop_background(50000);
+  endtask
+
+  initial begin
+    real percent;
+    int refi;
+    int refi2;
+    errors = 0;
+    cycle = 0;
+    checking = 1'b0;
+    reset_cycles = 0;
+    watchdog = 400000;
+    rst_n = 1'b0;
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'b0;
+    s_apb_paddr = '0;
+    s_apb_pwdata = '0;
+    s_apb_pstrb = '0;
+    if (!$value$plusargs("mode=%s", mode)) mode = "smoke";
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($urandom(17));
+    lh_map_dpi_set_cfg(REDUCED, REDUCED ? 16 : 16 | 256, 0, 0, 0, 0);
+    agents[0] = new(axi0, 0);
+    agents[1] = new(axi1, 1);
+    agents[2] = new(axi2, 2);
+    agents[3] = new(axi3, 3);
+    foreach (agents[p]) begin
+      agents[p].capacity = capacity_lines();
+      agents[p].reset_port();
+    end
+
+    refi = 1248;
+    refi2 = 624;
+    // a set of four REFSB takes 4 x T_RFCSB = 168 cycles, so the interval must be longer
+    if (mode == "refresh") refi2 = 256;
+    bring_up(1, 1, refi, refi2);
+
+    case (mode)
+      "smoke": run_smoke();
+      "random": run_random(64);
+      "decerr": run_decerr();
+      "ue": run_ue();
+      "reset": run_reset();
+      "phy_err": run_phy_err();
+      "seq_bw": begin
+        run_bandwidth(1'b1, percent);
+        $display("BANDWIDTH %s %0.1f%% target 90%%", test_name("seq_bw"), percent);
+        if (percent < 90.0) begin
+          errors++;
+          $display("ERROR sequential read bandwidth %0.1f%%, target 90%%", percent);
+        end
+      end
+      "rand_bw": begin
+        run_bandwidth(1'b0, percent);
+        $display("BANDWIDTH %s %0.1f%% target 65%%", test_name("rand_bw"), percent);
+        if (percent < 65.0) begin
+          errors++;
+          $display("ERROR random bandwidth %0.1f%%, target 65%%", percent);
+        end
+      end
+      "refresh": run_refresh();
+      "qos_starve": run_qos_starve(2000);
+      "same_id_line": run_same_id_line();
+      "partial_urgent": run_partial_urgent(600);
+      // floor from the age cap: PORT_CAP.WR lines per subchannel every AGE_CAP + 200 cycles
+      "single_writer":
+      run_single_writer(20000, 100.0 * 16 * SUBCH * 64 / ((256 + 200) * (REDUCED ? 64 : 128)));
+      "merge_chain": run_merge_chain(500);
+      "merge_ue": run_merge_ue(3000);
+      default: begin
+        errors++;
+        $display("ERROR unknown mode %s", mode);
+      end
+    endcase
+
+    repeat (50) @(negedge clk);
+    foreach (agents[p]) begin
+      errors += agents[p].errors;
+      if (!agents[p].idle()) begin
+        errors++;
+        $display("ERROR port %0d not idle at the end", p);
+      end
+    end
+    if (model_violations() != 0) begin
+      errors += model_violations();
+      report_state();
+    end
+    foreach (agents[p])
+      $display("port %0d: %0d reads, %0d writes, %0d SLVERR, %0d DECERR", p, agents[p].reads_done,
+               agents[p].writes_done, agents[p].slverr_count, agents[p].decerr_count);
+    $display("mode %s: %0d cycles, %0d errors", mode, cycle, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
