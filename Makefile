@@ -61,7 +61,7 @@ model:
 	$(MAKE) -C dv/murphi
 
 mutants:
-	scripts/mutants.sh run
+	MUTANT_JOBS=$(or $(MUTANT_JOBS),4) scripts/mutants.sh ci
 
 clean:
 	rm -rf $(BUILD)
