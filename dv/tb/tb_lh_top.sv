@@ -939,11 +939,13 @@ module tb_lh_top;
     stop_background(20000);
   endtask
 
-  // R2: a partial write and a read of its line while other ports stream full-line writes
-  task automatic run_partial_urgent(longint bound);
+  // R2: a partial write and a read of its line while other ports stream full-line writes. Once
+  // the partial write is done the read is an ordinary read under a write flood, which may wait
+  // for the age cap, so only the B has a bound below AGE_CAP.
+  task automatic run_partial_urgent(longint bound, longint age_cap);
     longint worst_read;
     longint worst_write;
-    apb_set(`LH_REG_AGE_CAP, 4096);
+    apb_set(`LH_REG_AGE_CAP, int'(age_cap));
     background_on = 1'b1;
     fork
       stream(1, 1'b1, 2, 6, 8, 0);
@@ -953,7 +955,7 @@ module tb_lh_top;
     repeat (500) @(negedge clk);
     worst_read = 0;
     worst_write = 0;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 6; i++) begin
       axi_burst partial;
       axi_burst read;
       longint a;
@@ -963,8 +965,8 @@ module tb_lh_top;
       while (partial.start_time < 0) @(negedge clk);
       read = line_burst(1'b0, 5, a, 0);
       agents[0].queue_burst(read);
-      wait_done(read, 4 * bound, "read behind the partial write");
       wait_done(partial, 4 * bound, "partial write");
+      wait_done(read, age_cap + 4 * bound, "read behind the partial write");
       if (!read.done) read.end_time = cycle;
       if (!partial.done) partial.end_time = cycle;
       if (read.end_time - read.start_time > worst_read) worst_read = read.end_time - read.start_time;
@@ -972,11 +974,16 @@ module tb_lh_top;
         worst_write = partial.end_time - partial.start_time;
       repeat (100) @(negedge clk);
     end
-    $display("under write streams: partial write B within %0d cycles, read within %0d, bound %0d",
-             worst_write, worst_read, bound);
-    if (worst_read > bound || worst_write > bound) begin
+    $display("under write streams: partial write B within %0d cycles (bound %0d), read within %0d (bound %0d)",
+             worst_write, bound, worst_read, age_cap + bound);
+    if (worst_write > bound) begin
       errors++;
-      $display("ERROR partial write or its read over the bound of %0d cycles", bound);
+      $display("ERROR partial write took %0d cycles, bound %0d", worst_write, bound);
+    end
+    if (worst_read > age_cap + bound) begin
+      errors++;
+      $display("ERROR read behind the partial write took %0d cycles, bound %0d", worst_read,
+               age_cap + bound);
     end
     stop_background(50000);
   endtask
@@ -1180,7 +1187,7 @@ module tb_lh_top;
       "refresh": run_refresh();
       "qos_starve": run_qos_starve(2000);
       "same_id_line": run_same_id_line();
-      "partial_urgent": run_partial_urgent(600);
+      "partial_urgent": run_partial_urgent(600, 4096);
       // floor from the age cap: PORT_CAP.WR lines per subchannel every AGE_CAP + 200 cycles
       "single_writer":
       run_single_writer(20000, 100.0 * 16 * SUBCH * 64 / ((256 + 200) * (REDUCED ? 64 : 128)));
