@@ -162,7 +162,7 @@ build_and_run() {
     grep 'scripts/run_test.sh' | sed 's/^.*scripts\/run_test.sh/scripts\/run_test.sh/' | tail -1)
   [ -n "$line" ] || { echo NOTEST; return; }
   read -r _ _ bin args <<< "$line"
-  if ! make --no-print-directory BUILD="$build" RTLDIR="$rtldir" JOBS=1 "$bin" > "$log.build" 2>&1; then
+  if ! make --no-print-directory BUILD="$build" RTLDIR="$rtldir" JOBS=2 "$bin" > "$log.build" 2>&1; then
     echo NOBUILD
     return
   fi
