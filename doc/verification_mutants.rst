@@ -24,7 +24,8 @@ test      test name, run as ``make test-NAME``
 ========  ===================================================================
 
 The table is committed before any run. A row leaves it only when it does not
-build or its line is gone. Later draws only add rows, with new ids and on lines
+build or its line is gone. When an edit above a row's line moves it, the row's
+line number is changed to follow the same text. Later draws only add rows, with new ids and on lines
 not yet in the table.
 
 Drawing
@@ -81,7 +82,9 @@ mutated copy is first elaborated by slang as the whole design, and a mutant
 that slang rejects (an out-of-range select, for example) does not build, even
 where Verilator would accept it with a warning. Loop headers are never drawn
 for that reason. It first
-builds and runs each named test on the unchanged RTL. A row whose test fails
+builds and runs each named test on the unchanged RTL, or takes the test's
+result from ``build/results`` when the RTL folder has no uncommitted change, as
+in CI, where ``make test`` runs first. A row whose test fails
 there is reported ``BASEFAIL``, because a kill would then mean nothing. Rows run
 two at a time (``MUTANT_JOBS``), and a simulation that runs past
 ``MUTANT_TIMEOUT`` seconds (300) is stopped.

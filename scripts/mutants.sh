@@ -185,6 +185,13 @@ baseline() {
     cat "$dir/result"
     return
   fi
+  # a result of make test from this checkout serves as the baseline
+  if [ -f "build/results/$test" ] && [ -z "$(git status --porcelain -- rtl 2>/dev/null)" ]; then
+    mkdir -p "$dir"
+    cat "build/results/$test" > "$dir/result"
+    cat "$dir/result"
+    return
+  fi
   mkdir -p "$dir"
   result=$(build_and_run "$test" rtl "$dir/build" "$dir/run.log")
   echo "$result" > "$dir/result"

@@ -2,13 +2,14 @@
 
 Lehira-DMC is a DDR5 RDIMM channel controller for ASAP7 at 320 MHz. It serves
 four 512-bit AXI4 slave ports and drives two independent 40-bit subchannels at
-5,120 MT/s through a decoded-command PHY interface with a 1:8 clock ratio. Ports,
-core and the APB4 register port share one clock and one synchronous reset.
+5,120 MT/s through a decoded-command PHY interface with a 1:8 clock ratio.
+Ports, core and the APB4 register port share one clock and one synchronous
+reset.
 
 ```
- s_axi0..3 ──► lh_axi ×4 ──► lh_map ×4 ──► VOQ per subchannel
-   (ROB, WDB, ID order,                          │
-    QoS, B and R)                                ▼
+ s_axi0..3 ──► lh_axi ×4 ──► lh_map ×8 ──► VOQ per subchannel
+   (ROB, WDB, ID order,     (read and            │
+    QoS, B and R)            write lanes)        ▼
       ▲                     lh_subch[s]: insert ─► lh_sched ◄─► lh_bank
       │                                            │    ▲        lh_ref
       │                               row + column │    │ merge
@@ -20,7 +21,31 @@ core and the APB4 register port share one clock and one synchronous reset.
 
 ## Features
 
-See the known-issues list below for what is not built yet.
+- Four AXI4 slave ports with INCR, WRAP and FIXED bursts of up to 256 beats,
+  narrow transfers and unaligned starts. Each port holds 64 reads and 32 writes,
+  a 64-line reorder buffer in two banks and a 32-line write data buffer, keeps
+  same-ID read order and B in AW order, and maps AxQOS to four classes. DECERR
+  above the configured capacity and SLVERR on uncorrectable data.
+- A programmable XOR-hashed address map, shadowed, checked for validity at
+  apply and applied only when the block is quiescent.
+- Per subchannel, a 64-entry read queue and a 32-entry write queue with
+  FR-FCFS picking under an age cap, QoS classes, urgent writes, watermark write
+  drain, bank-group-aware CAS order, rank switching and an adaptive page
+  policy. Partial writes are completed by read-modify-write through a
+  four-line merge buffer. One row command and one column command per cycle.
+- Every DRAM timing constraint as a programmable counter in controller cycles.
+- All-bank and same-bank refresh, normal and fine-granularity modes,
+  postponement and pull-in to programmed bounds, temperature rate input.
+- RS(10,8) ECC over GF(2^8), eight codewords per burst, correcting one symbol
+  per codeword, with a cross-codeword device check.
+- PHY read error recovery: reads in flight complete as uncorrectable, and no
+  late return is taken for a later read's data.
+- APB4 registers with shadow and apply, a lock bit, event counters and an
+  interrupt, described for software by `sw/lh_regs.h`.
+
+Not built yet: the Rowhammer tracker, mitigation queues and metering, patrol
+scrub, erasure decoding and the error log, power-down, self-refresh and clock
+gating, and telemetry. They are listed under known issues.
 
 ## Documents
 
@@ -28,22 +53,70 @@ See the known-issues list below for what is not built yet.
 |---|---|
 | doc/interface.rst | ports, registers, ordering and error rules, timing rounding, test configuration |
 | doc/architecture.rst | units, records, unit ports and pipelines |
-| doc/verification.rst | test plan, cover points and how tests are run |
-| doc/design_review.rst | review findings with their fixes and tests |
+| doc/verification.rst | reference models, test list and cover points |
+| doc/verification_mutants.rst | the mutation flow |
 | doc/ordering_model.rst | the Murphi model of the ordering rules |
-| sw/lh_regs.h | register header for software, used by the testbench |
+| doc/design_review.rst | review findings with their fixes and tests |
+| sw/lh_regs.h | register header for software, also used by the testbench |
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, and GCC. The test
-command, which CI runs, is:
+The tools are Verilator 5.052, slang, Yosys with read_slang, GCC and Perl. The
+test command, which CI runs, is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
-`make model` runs the ordering model (Debian package rumur) outside CI.
+`make test-NAME` runs one test. `make model` runs the ordering model outside
+CI, and needs the Debian package rumur.
 
 ## Results
 
+Measured in the test configuration (DDR5-5120, 16 Gb x4).
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| sequential reads, four ports, full build | 90% of 40.96 GB/s | 90.8% | `make test-top_seq_bw` |
+| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 76.3% | `make test-top_rand_bw` |
+| R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
+| ordering model | under 5 minutes | 3,387,462 states, no error, 2 to 3 minutes | `make model` |
+
+The reduced build (one subchannel, one rank, 8 banks) runs the same tests.
+Its bandwidth figures are printed by `make test-top_reduced_seq_bw` and
+`make test-top_reduced_rand_bw`.
+
+No synthesis, timing or layout has been run yet. Line and branch coverage and
+formal proofs are not run yet.
+
 ## Known issues
+
+Tests that fail are listed in `dv/known_issues.txt`, one line each with its
+reason, and CI reports them as skipped. At the time of writing:
+
+- `top_partial_urgent`, `top_reduced_partial_urgent`: a partial write beside
+  three ports streaming full-line writes completes only when the age cap fires,
+  so the partial-write urgency rule is not met yet.
+- `top_reduced_seq_bw`: 83.7% of the reduced build's own peak, below the 90%
+  the test applies (the full build passes).
+- `subch_wm_exit`: a reader keeps 42% of its bandwidth beside two writers to
+  one bank of the other rank, below the test's 50% bound.
+
+Other known weaknesses and gaps:
+
+- Features not built: Rowhammer tracker, mitigation and metering, patrol scrub
+  and the scrub ordering rule, erasure decoding and the error log, power
+  states and clock gating (`cg_test_en` is not used yet), telemetry.
+- The mutant rows of lh_bank, lh_ref, lh_phy and lh_sched are drawn in
+  `dv/mutants/table.tsv` but not run in CI. Each needs a full build of the
+  subchannel testbench, and their first run did not complete in time.
+- No synthesis or static timing has been run. The longest expected paths are
+  the scheduler's pick (issue-register masks, 64-entry readiness select and
+  age order) and the W path of a port (WREADY to the per-transaction counters).
+  `rd_phy_err` has a short combinational path from `m_phy_rdata_valid`.
+- Coverage, formal proofs, `make synth` and `make pnr` are not written yet.
+- `top_same_id_line` provokes the reordering it checks for in only a few runs,
+  and `top_merge_chain` cannot see from the ports that the older write was
+  still queued.
+- CI takes longer than the ten minutes aimed at, mostly in Verilator builds of
+  the subchannel and top-level testbenches.
