@@ -7,7 +7,8 @@ through it and reported the faults that they could show. A second reading of
 the plan added the cases numbered R1 to R6. Each row gives the failing case,
 its severity, the fix, and the test or run that covers it. A test named in a
 row that is marked planned belongs to a unit that is not built yet, and the
-rule it checks is already in the specification.
+rule it checks is already in the specification. A test marked failing is in
+the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -34,22 +35,23 @@ rule it checks is already in the specification.
      - data corruption, timing violation
      - Readiness is masked by the commands in the issue register, and a
        registered closing bit masks CAS before a PRE issues.
-     - planned: ``top_random`` and ``top_seq_bw`` with the device model's
-       timing check
+     - ``subch_closes``, ``top_random`` and ``top_seq_bw`` with the device
+       model's timing check
    * - 3
      - A refresh at its postponement bound needs its banks precharged, but
        demand ACTs keep opening them, so the refresh interval is exceeded.
      - data corruption
      - The target banks of a refresh at its bound take no ACT until it
        issues.
-     - planned: ``top_refresh`` with the device model's interval check
+     - ``subch_ref_ab``, ``top_refresh`` with the device model's interval
+       check
    * - 4
      - Three high-class ports keep their queues full and a low-class read is
        never inserted.
      - hang
      - A VOQ head older than the insertion age cap wins, and the starvation
        bound covers VOQ head to issue.
-     - planned: ``top_qos_starve``
+     - ``top_qos_starve`` (the formal starvation bound is not written yet)
    * - 5
      - Reset and every tracker or map apply made all sub-banks HEAVY, so
        benign traffic was sampled and mitigated.
@@ -76,13 +78,14 @@ rule it checks is already in the specification.
      - data corruption
      - On any PHY read error every read in flight completes as uncorrectable,
        returns are discarded until the window drains, and reads resume.
-     - planned: ``top_phy_err``
+     - ``top_phy_err``, ``subch_phy_err``
    * - 9
      - A write that leaves the queue without a CAS (dropped partial write or
        scrub write) never wakes the read that waits on it.
      - hang
      - A dropped write releases its dependents and urgency as its CAS would.
-     - ordering model (``make model``), planned: ``top_ue``
+     - ordering model (``make model``), ``top_merge_ue``, ``subch_ue``; the
+       scrub case waits for patrol scrub
    * - 10
      - After a reset in mid-traffic during tRFC or self-refresh, an AR in the
        first cycle after reset issues an ACT inside tRFC or to a DRAM in
@@ -90,21 +93,23 @@ rule it checks is already in the specification.
      - data corruption
      - Ports stay not ready until init done and the enable bit, and reset
        implies DRAM reinitialization.
-     - ``lh_axi_reset``, planned: ``top_reset``
+     - ``lh_axi_reset``, ``top_reset`` (self-refresh waits for the power
+       manager)
    * - 11
      - Same-bank refresh credits at the tREFI rate and a window of half a
        sweep let a victim interval span three tracker windows.
      - security hole, data retention
      - Credits every tREFI2 in fine-granularity mode, REFsb only in that
        mode, and a window of one full sweep.
-     - planned: ``top_refresh`` in both modes
+     - ``top_refresh``, ``subch_ref_ab`` and ``subch_ref_sb`` (the oracle
+       run waits for the tracker)
    * - 12
      - One port writing new rows of one bank fills the write queue, write
        mode never ends, and a benign port keeps about 17% of its bandwidth.
      - missed target
      - Per-port occupancy caps, and write mode also ends when no queued write
        can issue while reads wait.
-     - planned: benign-port bandwidth test with a writing attacker
+     - ``subch_wm_exit``, failing (known issue)
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The
@@ -114,7 +119,7 @@ rule it checks is already in the specification.
      - data corruption (ordering)
      - Reads to one line issue in insertion order, and an older read that
        holds back a younger one takes its class (ordering rule 6).
-     - ordering model, planned: top-level same-ID test
+     - ordering model, ``top_same_id_line``
    * - R2
      - An urgent partial write forces write mode, but its merge read cannot
        issue while full-line writes from other ports keep restarting the
@@ -124,7 +129,7 @@ rule it checks is already in the specification.
      - Until its merge data returns, the urgency of a partial write applies
        to its merge read and holds read mode. Only then does it force write
        mode (ordering rule 4).
-     - planned: top-level partial-write urgency test
+     - ``subch_pw_urgency``; ``top_partial_urgent`` fails (known issue)
    * - R3
      - A single writing port can hold at most half the write queue, which is
        below the high watermark. With reads always present and no urgent
@@ -132,7 +137,7 @@ rule it checks is already in the specification.
      - hang
      - A write past the age cap starts write mode, a read past it ends write
        mode, and both waiting alternate in bounded runs.
-     - planned: top-level single-writer test
+     - ``subch_single_writer``, ``top_single_writer``
    * - R4
      - A reset while a subchannel is idle and gated leaves its gated flops
        unclocked, so the tracker keeps old state after reset.
