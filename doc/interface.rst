@@ -426,7 +426,8 @@ bit  name                meaning
 3    TIMING_PENDING      a timing apply waits for quiescence
 4    MAP_REFUSED         the last map apply was refused (invalid map)
 5    TIMING_REFUSED      the last timing apply was refused
-6    QUIESCENT           no transaction is outstanding in any port or queue
+6    QUIESCENT           no transaction is outstanding in any port or queue,
+                         and every accepted write has reached the DRAM
 7    READY               the ports accept requests
 ===  ==================  ===================================================
 
