@@ -470,12 +470,188 @@ merge_err              out    1      uncorrectable
 ce_event, ue_event     out    1      one pulse per corrected or uncorrectable read
 =====================  =====  =====  ===============================================
 
+Rowhammer tracker (lh_rh)
+-------------------------
+
+Word layout
+~~~~~~~~~~~
+
+Each sub-bank owns one word of a 256-word (32 in the reduced build) 1R1W RAM,
+addressed by {rank, bank group, bank, sub-bank}. The word is 688 bits.
+
+==========  ======================================================
+bits        field
+==========  ======================================================
+28i+13:28i  entry i tag (i = 0 to 23), the row's low 14 bits
+28i+26:28i+14  entry i count (13 bits)
+28i+27      entry i parity (even parity over tag and count)
+684:672     S (13 bits)
+686:685     mode (0 LIGHT, 1 HEAVY, 2 OVERLAP, 3 illegal)
+687         header parity (even parity over S and mode)
+==========  ======================================================
+
+A word read with any parity error or the illegal mode is a parity error.
+Beside the RAM, flops hold for every sub-bank a state (WORD, FRESH_LIGHT or
+FRESH_HEAVY) and a two-bit age. WORD means the RAM word is current.
+FRESH_LIGHT and FRESH_HEAVY mean the word is to be read as an empty table of
+that mode with S = 0. Reset sets every state to FRESH_LIGHT and every age to
+0, so the RAM needs no initialization. A window tick of a rank increments the
+age of each of its sub-banks, saturating at 2.
+
+Pipeline
+~~~~~~~~
+
+The tracker taps the issue register, so an ACT on ``m_phyS_cmd0`` in cycle n
+is in stage A in cycle n. It takes one ACT per cycle and never stalls.
+
+=====  =====  ==========================================================
+stage  cycle  work
+=====  =====  ==========================================================
+A      n      RAM read of the sub-bank's word
+B      n+1    RAM data, or a forwarded word, into the stage B register
+C      n+2    state and age applied, parity check, table update, trigger
+              and sample decision, LFSR advance
+D      n+3    RAM write of the new word, trigger to ``lh_mit``
+=====  =====  ==========================================================
+
+A word updated in stage C is written in stage D, so an ACT can read a word
+that is older than an update still in flight. Three forwarding paths cover
+this and no others exist:
+
+* D to C: the stage D word goes straight to stage C when both hold the same
+  sub-bank (ACTs one cycle apart).
+* D to B: the stage D word replaces the RAM data entering stage B when both
+  hold the same sub-bank (two cycles apart, the read happened before the
+  write).
+* E to B: stage E, a copy of the word written in the previous cycle, replaces
+  the RAM data entering stage B (three cycles apart, the read and the write
+  were in the same cycle and the RAM returns the old word).
+
+D to B has priority over E to B. A forwarded word was checked when it was
+made, so only RAM data goes through the parity check.
+
+The state and age flops of a sub-bank are read in stage C and written at the
+end of the same cycle: the state becomes WORD and the age becomes 1 if a tick
+of the rank arrives in that cycle and 0 otherwise. A clear event in that
+cycle (a fresh HEAVY request) wins over the update and leaves FRESH_HEAVY.
+The age and state that stage C reads therefore always describe the newest
+word, whether it comes from the RAM or a forwarding path.
+
+The LFSR advances in stage C, once per ACT, through a fixed 32-step XOR
+matrix, which is the single-step update written out 32 times.
+
+Ports
+~~~~~
+
+========================  =====  ===========  ==================================
+port                      dir    width        meaning
+========================  =====  ===========  ==================================
+clk, rst_n                in     1
+cfg_row_bits              in     5            active ``MAP_CFG.ROW_BITS``
+cfg_rh_t                  in     13           active T
+cfg_rh_l                  in     13           active L
+cfg_rh_prob               in     16           active PROB
+cfg_rh_seed               in     32           seed of this subchannel
+lfsr_load                 in     1            load the seed (accepted apply)
+fail_closed               in     1            sample every demand ACT
+clear_all                 in     1            every sub-bank fresh HEAVY
+window_tick               in     RANKS        from ``lh_ref``
+inject_parity             in     1            next written header parity wrong
+act_valid                 in     1            ACT in the issue register
+act_addr                  in     31           decoded address record (col 0)
+act_mit                   in     1            the ACT is a mitigation ACT
+act_port                  in     2            port charged for the ACT
+trig_valid                out    1            cycle n+3 for the ACT of cycle n
+trig_bank                 out    BANK_IDX_W   {rank, bank group, bank}
+trig_row                  out    16           aggressor row
+trig_widen                out    1            raised by a mitigation ACT
+trig_sample               out    1            cause: 1 sample, 0 count
+trig_port                 out    2            port to charge
+ev_to_heavy               out    1            event pulses for the counters
+ev_heavy_window           out    1
+ev_to_light               out    1
+ev_parity_err             out    1
+idle                      out    1            no ACT in stages A to D
+========================  =====  ===========  ==================================
+
+The trigger latency is exactly three cycles, which ``lh_mit`` relies on for
+its hold rule.
+
+Mitigation (lh_mit)
+-------------------
+
+Each bank has a queue of four entries in flops. An entry holds the next victim
+row (low end of the range), the high end of the range, the aggressor row and a
+skip flag, the cause and the port to charge. The head entry of each bank is in
+service. A per-bank step state tracks its progress: closing the bank,
+waiting to activate the next victim, and waiting to precharge it.
+
+``lh_mit`` keeps its own record of the ACTs whose triggers have not yet
+reached its queue (the issue register and the three cycles before it), with
+their bank and kind. A
+bank is held for demand ACT when its queue is not empty or when its free
+entries are fewer than its demand ACTs in the record plus one. A bank whose
+queue is not empty also masks demand column commands and asks the row picker
+to close it.
+
+Every cycle ``lh_mit`` offers at most one row command, chosen round robin over
+the banks whose next step is ready by the registered readiness that the row
+picker uses (``act_allowed``, ``pre_ok`` and the issue-register masks). The
+row picker takes it after a refresh at its bound and before demand.
+
+========================  =====  ===========  ==================================
+port                      dir    width        meaning
+========================  =====  ===========  ==================================
+clk, rst_n                in     1
+cfg_row_bits              in     5
+cfg_radius                in     2
+trig_*                    in     -            from ``lh_rh``
+cmd0                      in     36           issue register, row slot
+cmd0_mit                  in     1            the row command came from here
+bank_open                 in     BANKS        from ``lh_bank``
+bank_row                  in     BANKS x 16
+act_allowed               in     BANKS        ACT readiness with refresh block
+pre_ok                    in     BANKS
+mit_valid                 out    1            a row command is offered
+mit_cmd                   out    36           its command word
+mit_port                  out    2            port charged (for ``act_port``)
+bank_hold                 out    BANKS        no demand ACT
+bank_busy                 out    BANKS        no demand CAS, close if open
+charge_valid              out    1            a mitigation ACT issued
+charge_port               out    2
+ev_mit_count              out    1            entry created by a count trigger
+ev_mit_sample             out    1            entry created by a sample
+ev_stall                  out    1            a held bank had demand work
+idle                      out    1            every queue empty
+========================  =====  ===========  ==================================
+
+Metering and the tracker registers
+----------------------------------
+
+``lh_csr_rh`` holds the tracker group's shadows and active copies, the
+validity check, the configuration parity and the fail-closed flag, the
+telemetry counters, ``RH_INJECT`` and the metering counters. It decodes its
+own offsets (0x140 to 0x1BF) behind ``lh_csr``. Metering adds the charges of
+both subchannels per port and drives each port's ``throttle`` input together
+with ``THROTTLE.FORCE``.
+
+Scheduler additions
+~~~~~~~~~~~~~~~~~~~
+
+The issue register carries two side bits beside ``cmd0``: whether the row
+command came from ``lh_mit`` (``cmd0_mit``) and the port charged for an ACT
+(the port of the demand entry that won the activate, or ``mit_port``). The row
+picker takes ``mit_cmd`` after a refresh at its bound. ``bank_hold`` removes a
+bank from demand ACT, and ``bank_busy`` masks demand CAS readiness of the bank
+and adds it to the banks that the closing logic closes. ``lh_ref`` takes
+``cfg_rh_window`` (``RH_WINDOW.REFS``) and ends a window of a rank after that
+many refreshes in normal mode and twice as many in fine-granularity mode.
+
 Units not yet built
 -------------------
 
-The Rowhammer tracker (``lh_rh``), the mitigation queues with metering
-(``lh_mit``), patrol scrub and erasure decoding in ``lh_ecc``, and the power
-manager (``lh_pm``) are not built yet. The rules below are fixed already,
+Patrol scrub and erasure decoding in ``lh_ecc`` and the power manager
+(``lh_pm``) are not built yet. The rules below are fixed already,
 because the units that are built must leave room for them.
 
 * The tracker's 32-bit LFSR advances 32 steps per tracked ACT through a fixed

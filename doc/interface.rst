@@ -396,7 +396,7 @@ Control and status
 offset   name            access  fields
 =======  ==============  ======  ===========================================
 0x000    CTRL            RW      0 ENABLE (reset 0)
-0x004    APPLY           WO      0 MAP, 1 TIMING (reads as 0)
+0x004    APPLY           WO      0 MAP, 1 TIMING, 2 TRACKER (reads as 0)
 0x008    LOCK            RW      0 LOCK, set only, cleared by reset
 0x00C    STATUS          RO      see below
 0x010    IRQ_STATUS      W1C     see below
@@ -441,13 +441,20 @@ bit  name            set by
 2    PHY_ERR0        a PHY read error on subchannel 0
 3    PHY_ERR1        a PHY read error on subchannel 1
 4    APPLY_REFUSED   a refused apply
+8    RH_HEAVY        a sub-bank entered HEAVY by spill
+9    RH_FAIL_CLOSED  the tracker failed closed (refused apply or parity)
+10   RH_PARITY       a tracker word was read with a parity error
+11   THROTTLE        a port entered the throttled state
 ===  ==============  =========================================================
+
+Bits 12 to 15 are reserved for RAS events.
 
 Apply
 ~~~~~
 
 A write of 1 to ``APPLY.MAP`` or ``APPLY.TIMING`` requests an apply of that
-group and sets its pending bit. While any apply is pending, the ports accept no
+group and sets its pending bit. ``APPLY.TRACKER`` does not wait for
+quiescence (see `Tracker apply`_). While any apply is pending, the ports accept no
 new AR or AW. The apply takes place in the first cycle in which the block is
 quiescent, and then the pending bit clears and the ports accept requests again.
 An invalid map is refused at that point: the active map stays, ``MAP_REFUSED``
@@ -537,6 +544,289 @@ offset   name          fields                                              reset
 
 PAGE.POLICY is 0 for adaptive, 1 for open page and 2 for closed page (every CAS
 with auto-precharge). Value 3 behaves as 0.
+
+Tracker, mitigation and metering (shadowed, group TRACKER)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ============  ===============================================  ===========
+offset   name          fields                                           reset
+=======  ============  ===============================================  ===========
+0x140    RH_CFG        1:0 RADIUS (blast radius, 1 or 2)                1
+0x144    RH_THRESH     12:0 T (threshold), 28:16 L (spill limit)        2048, 512
+0x148    RH_PROB       15:0 PROB (sampling probability, PROB / 65536)   0x0800
+0x14C    RH_SEED       31:0 LFSR seed                                   0x2545_F491
+0x150    RH_WINDOW     15:0 REFS (refreshes per window, normal mode)    8192
+0x154    METER_IVL     23:0 metering interval in cycles                 0x01_0000
+0x158    METER_BUDGET  15:0 mitigation ACTs per port and interval       0 (off)
+=======  ============  ===============================================  ===========
+
+The tracker group is applied by ``APPLY.TRACKER`` without waiting for
+quiescence (see `Tracker apply`_). A tracker configuration is valid when all of
+the following hold, where p = PROB / 65536:
+
+* T is at least 8.
+* L is at least 1 and at most T / 2 (rounded down).
+* RADIUS is 1 or 2.
+* PROB · T is at least 2^19, so that (1 - p)^T is below e^-8.
+* PROB is at most 16,384 (p at most 1/4), so that sampling adds at most one
+  mitigation ACT per demand ACT at radius 2.
+* SEED is not zero.
+* REFS is at least 4.
+* METER_IVL is at least 16.
+
+The reset values form a valid configuration. PROB_DEFAULT, the probability used
+when the tracker fails closed, is the reset value of ``RH_PROB`` (0x0800).
+
+Tracker status, telemetry and error injection (direct)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ================  ======  ==============================================
+offset   name              access  fields
+=======  ================  ======  ==============================================
+0x160    RH_STATUS         RO      0 FAIL_CLOSED, 1 TRACKER_REFUSED,
+                                   7:4 THROTTLED (one bit per port)
+0x164    RH_INJECT         WO      0 CFG_PARITY, 1 WORD_PARITY0, 2 WORD_PARITY1
+0x180    RH_MIT_COUNT      CNT     mitigations raised by a count trigger
+0x184    RH_MIT_SAMPLE     CNT     mitigations raised by a sample
+0x188    RH_MIT_ACTS       CNT     mitigation ACTs issued
+0x18C    RH_TO_HEAVY       CNT     sub-banks entering HEAVY by spill
+0x190    RH_HEAVY_WINDOWS  CNT     HEAVY windows ended (HEAVY word first touched
+                                   after a boundary)
+0x194    RH_TO_LIGHT       CNT     sub-banks returning to LIGHT from HEAVY or
+                                   OVERLAP
+0x198    RH_ACT_STALLS     CNT     cycles in which a bank with queued demand work
+                                   was closed to demand ACT by mitigation
+0x19C    RH_THROTTLES      CNT     a port entering the throttled state
+0x1A0    RH_PARITY_ERRS    CNT     tracker words read with a parity error
+=======  ================  ======  ==============================================
+
+Every counter sums both subchannels (an event in each subchannel in one cycle
+adds 2). No tracker register holds a row address or any part of one.
+
+``RH_INJECT`` is an error-injection register. A write of 1 to ``CFG_PARITY``
+corrupts the stored parity of the active tracker configuration, which the
+tracker then detects (see `Fail-closed operation`_). A write of 1 to
+``WORD_PARITY0`` or ``WORD_PARITY1`` makes the next tracker word written back
+in that subchannel carry a wrong parity in its header, so the next ACT to that
+sub-bank finds a parity error. ``RH_INJECT`` is refused with PSLVERR once
+``LOCK`` is set.
+
+Rowhammer tracking
+------------------
+
+Each subchannel counts every ACT that it issues and refreshes the neighbours
+of rows that are activated too often. The tracking unit is the sub-bank: rank,
+bank group, bank and the two sub-bank bits of the row (row bits ROWS-1 and
+ROWS-2, where ROWS is ``MAP_CFG.ROW_BITS``). A subchannel has 256 sub-banks
+(2 ranks, 32 banks, 4 sub-banks) in the full build and 32 in the reduced
+build. Within its sub-bank a row is identified by its ROWS-2 low bits, its tag.
+
+Counting
+~~~~~~~~
+
+Each sub-bank holds a table of 24 entries (tag and count), a spill count S
+and a mode (LIGHT, HEAVY or OVERLAP). An entry with count 0 is free. Every ACT
+issued on ``m_phyS_cmd0``, demand and mitigation alike, updates the table of
+its sub-bank in issue order, as follows:
+
+1. Hit: an entry holds the row's tag with a count above 0. Its count
+   increments.
+2. Miss with a free entry: the free entry with the lowest index takes the tag
+   with count 1.
+3. Miss with a full table: every count decrements and S increments, except in
+   HEAVY mode, where S stays at L. The row is not entered.
+
+The row's estimate is its count plus S after the update, or S for a row that
+is not in the table. When the estimate reaches T, the row triggers a
+mitigation and its entry is freed (count 0). Because L is at most T / 2, only
+a hit can trigger.
+
+When S reaches L in LIGHT or OVERLAP mode, the sub-bank enters HEAVY mode and
+S is held at L. A sub-bank whose S is above L when it is touched (after L was
+lowered by an apply) also enters HEAVY with S set to L.
+
+Sampling
+~~~~~~~~
+
+Each subchannel has a 32-bit LFSR with the polynomial
+x^32 + x^22 + x^2 + x + 1. One step shifts the state left by one bit and
+feeds bit 31 XOR bit 21 XOR bit 1 XOR bit 0 into bit 0. Every ACT that updates
+a table advances the LFSR by 32 steps, whatever its mode or kind, after using
+the state that it found. A demand ACT is sampled when its sub-bank's mode after
+the update is HEAVY or OVERLAP (or the tracker has failed closed) and the low
+16 bits of that state are below PROB (PROB_DEFAULT when failed closed). A
+sampled row triggers a mitigation, and its table entry is left unchanged. An
+ACT that both reaches T and is sampled raises one mitigation, counted as a
+count trigger. Mitigation ACTs are counted but never sampled.
+
+The LFSR of subchannel 0 is loaded with ``RH_SEED`` and that of subchannel 1
+with ``RH_SEED`` rotated left by 16 bits, at reset and at every accepted
+tracker apply.
+
+Windows
+~~~~~~~
+
+The tracker assumes that the DRAM refreshes every row of a rank once per
+window of ``RH_WINDOW.REFS`` refreshes in normal mode and twice that number in
+fine-granularity mode (a set of four REFSB counts as one refresh). Windows of a
+rank are counted from init done, so a window boundary of the rank falls after
+every REFS (or 2 · REFS) refreshes of that rank. The testbench's device
+refreshes row r of every bank at refresh number (r mod N) of each window, where
+N is the window's length in refreshes.
+
+Boundaries are applied lazily. A sub-bank's table is updated only by its own
+ACTs, and each sub-bank keeps an age: the number of boundaries of its rank
+since its table was last updated, saturating at 2. On the first ACT after one
+or more boundaries the table is reset before the update (every entry free and
+S = 0), and the mode changes by age:
+
+=========  =================  ==================
+mode       age 1              age 2 or more
+=========  =================  ==================
+LIGHT      LIGHT              LIGHT
+HEAVY      OVERLAP            LIGHT
+OVERLAP    LIGHT              LIGHT
+=========  =================  ==================
+
+OVERLAP counts exactly as LIGHT and samples as HEAVY. A sub-bank that reaches
+L in OVERLAP returns to HEAVY. Heavy mode therefore retires only after a full
+window of fresh counting beside sampling. The age is kept in flops instead of a
+window tag in the table, because a tag of a few bits would make a sub-bank
+left untouched for a whole tag period look current.
+
+Fresh and lost state
+~~~~~~~~~~~~~~~~~~~~
+
+Reset makes every sub-bank a fresh LIGHT sub-bank (empty table, S = 0, age 0),
+because reset reinitializes the DRAM and every later ACT is counted. The
+following events make sub-banks fresh HEAVY (empty table, S = 0, mode HEAVY,
+age 0), to which the window rules then apply as to any HEAVY sub-bank:
+
+* self-refresh exit (every sub-bank of that subchannel);
+* a map apply (every sub-bank);
+* a tracker apply that lowers T, raises RADIUS or changes REFS, and a timing
+  apply that changes ``REF_CTRL.FGR`` (every sub-bank);
+* a parity error in the sub-bank's stored state (that sub-bank).
+
+Any other accepted tracker apply (a higher T, a new L, PROB or SEED, or the
+metering registers) keeps every table, S, mode and age.
+
+Mitigation
+~~~~~~~~~~
+
+A mitigation of row R refreshes its victims, the rows R - RADIUS to
+R + RADIUS other than R that lie inside the bank (0 to 2^ROWS - 1), by an ACT
+of each victim followed by a PRE of the bank. Victims are served in ascending
+row order.
+
+Each bank has a mitigation queue of four entries. An entry holds a victim
+range (low and high row), the aggressor row R that is skipped while it lies in
+the range, the cause and the port charged. A trigger raised by a demand ACT
+takes a new entry at the tail of its bank's queue. A trigger raised by a
+mitigation ACT (of the entry in service, the head of the queue) takes no entry.
+It widens the head entry's range to include the new row's victims, and clears
+the skip when the new range includes R. Mitigation ACTs therefore never need
+room and are never stalled. The head entry retires when its range is exhausted
+and no ACT of its own is still being counted.
+
+A bank whose queue holds an entry takes no demand ACT and no demand column
+command. If it is open, it is closed as soon as its timers allow (a demand
+column command already in the issue register completes first). It then issues
+its victims' ACT and PRE pairs, each as soon as its timers allow. A demand ACT
+to a bank is also held while the free entries of its queue are fewer than the
+demand ACTs to that bank whose counting is not yet complete plus one, so that
+every trigger finds room. Nothing is ever dropped.
+
+The row slot takes, in order: a refresh at its postponement bound, mitigation
+commands (banks in round-robin order), precharges and activates for demand
+entries, and refresh pull-in. A refresh at its bound blocks mitigation ACTs to
+its target banks as it blocks demand ACTs.
+
+Bounds
+~~~~~~
+
+Protected bound. Let a victim row's aggressor count be the number of ACTs,
+demand and mitigation, to the rows within RADIUS of it in its bank since the
+victim was last refreshed, by the window sweep or by an ACT of its own. While
+the sub-banks of its aggressors are LIGHT or OVERLAP, no victim's aggressor
+count reaches 4 · RADIUS · (T + 4). The reason is that each aggressor is
+counted exactly (count plus S is never below its true count) from a boundary
+or from its last trigger, a victim's interval between two sweep refreshes
+contains one boundary, and an aggressor therefore triggers by its 2T-th ACT
+since the victim's last refresh. Its victims are then refreshed before its
+bank takes another demand ACT. The slack of eight ACTs per aggressor covers
+demand ACTs still being counted when the trigger is raised (possible only when
+``T_RC`` is below 4) and mitigation ACTs that entries ahead in the queue make
+to the aggressor itself.
+
+Escape bound. In a HEAVY or OVERLAP sub-bank, each demand ACT is sampled with
+probability p independently of the others, so a row receives n demand ACTs in
+a row without being sampled with probability (1 - p)^n, at most e^-8 for
+n = T in a valid configuration. Mitigation ACTs are counted but not sampled;
+in a HEAVY sub-bank whose table is overwhelmed their counts can be decremented
+away, so their disturbance of the next rows out is bounded only by the
+sampling rate (at most 2 · RADIUS · p mitigation ACTs per demand ACT).
+
+Mitigation bound. With no refresh at its bound, the PRE of an entry's last
+victim issues at most B_MIT cycles after the ACT that raised its trigger, with
+B_MIT = 8 + T_WR + T_RP + V · (T_RC + T_RAS + T_RP + 2 · N_MIT + T_FAW), where
+V is the number of victim rows served by its bank from that ACT to the entry's
+retirement (of entries ahead of it and its own, widening included) and N_MIT
+the number of banks of the subchannel with mitigation work. Each refresh at
+its bound that blocks the bank meanwhile adds T_RFC1 + T_RP.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+* A demand ACT and a mitigation to one bank: the mitigation wins, and the bank
+  takes no demand ACT until its queue is empty.
+* A trigger while the bank's queue is full: a demand-raised trigger cannot
+  meet a full queue because of the hold rule above. A mitigation-raised
+  trigger widens the head entry.
+* A refresh at its bound with a full mitigation queue: the refresh issues
+  first (its banks are precharged for it), and the mitigation resumes after
+  tRFC. The mitigation bound grows by T_RFC1 + T_RP for each such refresh.
+* A tracker apply while ACTs are being counted: each ACT is counted under the
+  configuration that is active in the cycle its update is made. An apply that
+  makes sub-banks fresh HEAVY discards the update of an ACT made in the apply's
+  cycle, and a trigger it raised stands.
+* Two ACTs to one sub-bank in consecutive cycles are counted in issue order
+  like any others.
+
+Tracker apply
+~~~~~~~~~~~~~
+
+A write of 1 to ``APPLY.TRACKER`` checks the tracker group's shadows. A valid
+configuration becomes active in the second cycle after the write, without
+waiting for quiescence, clears ``RH_STATUS.TRACKER_REFUSED`` and
+``RH_STATUS.FAIL_CLOSED``, and reloads the LFSRs. An invalid configuration is
+refused: the active configuration stays, ``TRACKER_REFUSED``, ``FAIL_CLOSED``
+and ``IRQ_STATUS.APPLY_REFUSED`` and ``IRQ_STATUS.RH_FAIL_CLOSED`` are set,
+and every sub-bank of both subchannels becomes fresh HEAVY.
+
+Fail-closed operation
+~~~~~~~~~~~~~~~~~~~~~
+
+The active tracker configuration carries a parity bit that is checked every
+cycle. A parity error, like a refused apply, sets ``RH_STATUS.FAIL_CLOSED``,
+sets ``IRQ_STATUS.RH_FAIL_CLOSED`` and makes every sub-bank fresh HEAVY. While
+``FAIL_CLOSED`` is set, every demand ACT in every sub-bank is sampled at
+PROB_DEFAULT, whatever its mode, and counting continues under the active
+configuration. Only an accepted tracker apply clears ``FAIL_CLOSED``, after
+which the sub-banks retire through OVERLAP as usual.
+
+Metering
+~~~~~~~~
+
+Every mitigation ACT is charged to the port recorded in its entry, which is
+the port of the request whose demand ACT raised the trigger. Each port has a
+charge counter that clears at the start of every metering interval of
+``METER_IVL`` cycles. While ``METER_BUDGET`` is not zero, a port whose charge
+exceeds the budget is throttled until the interval ends: it admits at most one
+line request per ``THROTTLE.INTERVAL`` cycles, as a port forced by
+``THROTTLE.FORCE``. Each entry into the throttled state increments
+``RH_THROTTLES`` and sets ``IRQ_STATUS.THROTTLE``. Throttling never changes
+what the tracker counts or mitigates.
 
 Refresh
 -------
