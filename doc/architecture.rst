@@ -39,6 +39,9 @@ lh_bank         2      bank, bank-group and rank timers, readiness vectors
 lh_ref          2      refresh credits, requests and urgency
 lh_phy          2      command output, write data delay, read tag pipe
 lh_ecc          2      RS(10,8) encoder and decoder
+lh_rh           2      Rowhammer tracker, one word per sub-bank
+lh_mit          2      mitigation queues and their row commands
+lh_csr_rh       1      tracker registers, fail-closed, telemetry, metering
 lh_ram_1r1w     many   RAM wrapper (behavioural, or ASAP7 register files)
 lh_clock_gate   many   latch-based clock gate with test enable
 lh_sync         1      two-flop synchronizer
@@ -479,16 +482,16 @@ Word layout
 Each sub-bank owns one word of a 256-word (32 in the reduced build) 1R1W RAM,
 addressed by {rank, bank group, bank, sub-bank}. The word is 688 bits.
 
-==========  ======================================================
-bits        field
-==========  ======================================================
-28i+13:28i  entry i tag (i = 0 to 23), the row's low 14 bits
-28i+26:28i+14  entry i count (13 bits)
-28i+27      entry i parity (even parity over tag and count)
-684:672     S (13 bits)
-686:685     mode (0 LIGHT, 1 HEAVY, 2 OVERLAP, 3 illegal)
-687         header parity (even parity over S and mode)
-==========  ======================================================
+==============  ======================================================
+bits            field
+==============  ======================================================
+28i+13:28i      entry i tag (i = 0 to 23), the row's low 14 bits
+28i+26:28i+14   entry i count (13 bits)
+28i+27          entry i parity (even parity over tag and count)
+684:672         S (13 bits)
+686:685         mode (0 LIGHT, 1 HEAVY, 2 OVERLAP, 3 illegal)
+687             header parity (even parity over S and mode)
+==============  ======================================================
 
 A word read with any parity error or the illegal mode is a parity error.
 Beside the RAM, flops hold for every sub-bank a state (WORD, FRESH_LIGHT or
@@ -654,12 +657,6 @@ Patrol scrub and erasure decoding in ``lh_ecc`` and the power manager
 (``lh_pm``) are not built yet. The rules below are fixed already,
 because the units that are built must leave room for them.
 
-* The tracker's 32-bit LFSR advances 32 steps per tracked ACT through a fixed
-  XOR matrix, so consecutive samples are independent. The C model uses the same
-  matrix.
-* Mitigation ACTs are counted by the tracker but never sampled. Their
-  disturbance of the rows next to the victims is part of the heavy-mode escape
-  bound, which limits the valid sampling probability.
 * Every clock-gate enable includes the active reset (see above).
 * The row picker takes mitigation, power-down and self-refresh commands as
   further requesters.

@@ -564,7 +564,7 @@ The tracker group is applied by ``APPLY.TRACKER`` without waiting for
 quiescence (see `Tracker apply`_). A tracker configuration is valid when all of
 the following hold, where p = PROB / 65536:
 
-* T is at least 8.
+* T is at least 32 (the two PROB rules below allow no smaller T).
 * L is at least 1 and at most T / 2 (rounded down).
 * RADIUS is 1 or 2.
 * PROB · T is at least 2^19, so that (1 - p)^T is below e^-8.
@@ -634,7 +634,7 @@ its sub-bank in issue order, as follows:
 2. Miss with a free entry: the free entry with the lowest index takes the tag
    with count 1.
 3. Miss with a full table: every count decrements and S increments, except in
-   HEAVY mode, where S stays at L. The row is not entered.
+   HEAVY mode, where S does not change. The row is not entered.
 
 The row's estimate is its count plus S after the update, or S for a row that
 is not in the table. When the estimate reaches T, the row triggers a
@@ -707,6 +707,10 @@ age 0), to which the window rules then apply as to any HEAVY sub-bank:
 * a tracker apply that lowers T, raises RADIUS or changes REFS, and a timing
   apply that changes ``REF_CTRL.FGR`` (every sub-bank);
 * a parity error in the sub-bank's stored state (that sub-bank).
+
+Such an event sets the age to 0, also when a window tick arrives in the same
+cycle, and a sub-bank made fresh HEAVY by a parity error is updated with age
+0.
 
 Any other accepted tracker apply (a higher T, a new L, PROB or SEED, or the
 metering registers) keeps every table, S, mode and age.
@@ -799,7 +803,8 @@ Tracker apply
 A write of 1 to ``APPLY.TRACKER`` checks the tracker group's shadows. A valid
 configuration becomes active in the second cycle after the write, without
 waiting for quiescence, clears ``RH_STATUS.TRACKER_REFUSED`` and
-``RH_STATUS.FAIL_CLOSED``, and reloads the LFSRs. An invalid configuration is
+``RH_STATUS.FAIL_CLOSED``, and reloads the LFSRs. An ACT updated in the cycle
+of the reload samples with the new seed. An invalid configuration is
 refused: the active configuration stays, ``TRACKER_REFUSED``, ``FAIL_CLOSED``
 and ``IRQ_STATUS.APPLY_REFUSED`` and ``IRQ_STATUS.RH_FAIL_CLOSED`` are set,
 and every sub-bank of both subchannels becomes fresh HEAVY.
@@ -812,7 +817,8 @@ cycle. A parity error, like a refused apply, sets ``RH_STATUS.FAIL_CLOSED``,
 sets ``IRQ_STATUS.RH_FAIL_CLOSED`` and makes every sub-bank fresh HEAVY. While
 ``FAIL_CLOSED`` is set, every demand ACT in every sub-bank is sampled at
 PROB_DEFAULT, whatever its mode, and counting continues under the active
-configuration. Only an accepted tracker apply clears ``FAIL_CLOSED``, after
+configuration. The reset value is used because after a parity error the
+active PROB cannot be trusted. Only an accepted tracker apply clears ``FAIL_CLOSED``, after
 which the sub-banks retire through OVERLAP as usual.
 
 Metering
