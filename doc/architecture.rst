@@ -38,7 +38,9 @@ lh_sched        2      insertion, queues, ordering, pickers, issue register
 lh_bank         2      bank, bank-group and rank timers, readiness vectors
 lh_ref          2      refresh credits, requests and urgency
 lh_phy          2      command output, write data delay, read tag pipe
-lh_ecc          2      RS(10,8) encoder and decoder
+lh_ecc          2      RS(10,8) encoder, decoder with erasure, read address pipe
+lh_scrub        2      patrol scrub (not built yet)
+lh_csr_ras      1      marks, automatic marking, error log, RAS counters
 lh_ram_1r1w     many   RAM wrapper (behavioural, or ASAP7 register files)
 lh_clock_gate   many   latch-based clock gate with test enable
 lh_sync         1      two-flop synchronizer
@@ -65,6 +67,11 @@ Read tag (10 bits): slot 5:0, port 7:6, kind 9:8. The kind is demand (0),
 merge (1) or scrub (2). For a demand read the slot is the ROB slot in the
 port's bank of that subchannel, and for a merge read it is the write queue
 index. Both use the low five bits of the slot field, and the sixth is zero.
+A scrub read has slot and port zero.
+
+ECC event record (39 bits): type 1:0, source 3:2, device 7:4, decoded address
+38:8. Type and source are coded as in the error log of the interface
+specification (type 0 is never sent). The sub-bank field of the address is zero.
 
 Port and subchannel interface
 -----------------------------
@@ -128,7 +135,8 @@ holds it until cycle n+WL, which is why WL must be at least 4.
 ``lh_phy`` presents each read burst with its tag and a PHY error flag to
 ``lh_ecc``, which decodes it in two stages. A demand return goes to the ports
 on ``ret_*``. A merge return goes to the scheduler's merge buffer with its
-write queue index and uncorrectable flag.
+write queue index and uncorrectable flag. A scrub return will go to
+``lh_scrub``.
 
 ``lh_ref`` gives the scheduler, per rank, a due request, an urgent flag (the
 postponement bound is reached), whether the next refresh is REFSB and its bank
@@ -216,6 +224,118 @@ decoded from the issue register. A bank is closed in two steps: a registered
 closing bit masks CAS readiness to the bank first, and the PRE issues no
 earlier than the next cycle.
 
+ECC and reliability
+-------------------
+
+Decoder
+~~~~~~~
+
+``lh_ecc_dec`` takes one burst per cycle in two register stages. The first
+computes the two syndromes of each codeword and, for every device, whether the
+syndromes match a single error there (S1 = S0 · α^(9-d)). It also registers the
+erasure mask, a one-hot of the marked device of the read's rank, or all ones
+when the rank has no mark in force. The second stage ANDs the location bits with
+the mask. A codeword with a nonzero syndrome and no remaining location bit is
+uncorrectable, and so is a burst whose remaining location bits name more than
+one device. Otherwise the symbol at the located device is corrected by S0. With
+a mark at p this is exactly the erasure decode: S0 is the erasure value, and
+the location test at p is the check that the second syndrome leaves no other
+error. The mask costs one AND gate in the second stage, which keeps the
+decoder at two stages for 320 MHz.
+
+Read address pipe
+~~~~~~~~~~~~~~~~~
+
+The decoder needs the rank of each read, and the error log its bank group,
+bank, row and column. ``lh_ecc_addr`` captures them when an RD or RDA is in the
+column slot of the issue register. The rank, bank group, bank and column come
+from the command word and the row from ``lh_bank``'s open row of that bank,
+which the RD's bank keeps until its PRE. The record is written into a 64-word
+``lh_ram_1r1w`` at a free-running 6-bit time plus RL and read at the time, so
+that it leaves the RAM in the cycle ``lh_phy`` presents the burst (RL + 1 cycles
+after the RD). This holds for reads completed by a PHY read error too, because
+``lh_phy`` completes every read at its scheduled cycle. RL changes only at a
+timing apply, when no read is in flight.
+
+Events and marks
+~~~~~~~~~~~~~~~~
+
+``lh_ecc`` sends one ECC event record per corrected, erasure-corrected or
+uncorrectable burst (not for a burst completed by a PHY read error), in the
+cycle its return leaves the decoder. ``lh_csr_ras`` takes the records of both
+subchannels without a register stage. In that cycle it counts erasure
+corrections, updates the automatic marking counter of the record's rank and
+device, sets a mark when the counter reaches the threshold, and writes the log.
+The marks go from ``lh_csr_ras`` straight to every ``lh_ecc``, which selects the
+mark of the read's rank at the decoder input. The resulting latencies are the
+ones the interface specification gives: a mark written in cycle n applies to
+bursts on ``m_phyS_rdata`` from cycle n, an automatic mark from three cycles
+after the burst that made it, and an event is readable four cycles after its
+burst.
+
+Each subchannel has 2 × 10 counters of 8 bits, one per rank and device. Only
+the counter that a record names is incremented, so each cycle compares one
+incremented value per subchannel with the threshold.
+
+Patrol scrub (lh_scrub)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``lh_scrub`` is not built yet. One instance per subchannel sits in
+``lh_subch``. It holds the line index, an interval counter and one outstanding
+line: its decoded address, its state (idle, read requested, read issued, write
+pending) and a dirty bit.
+
+The line index is split into a decoded address by fixed shifts of
+``cfg_map_row_bits`` and ``cfg_map_two_ranks``, which the scrub also compares
+with the values of its pass to restart after a map apply. The interval counter
+counts while ``run`` is high, ``cfg_scrub_enable`` is set and ``pause`` is low.
+When it reaches the interval and no line is outstanding, the scrub raises its
+read request to the scheduler.
+
+While a line is outstanding the scrub watches the column slot of the issue
+register, as ``lh_ecc_addr`` does, and sets the dirty bit on any WR or WRA to
+its line. Its own write-back issues only after the line has completed, so every
+WR that it sees is a port write. The scrub return from ``lh_ecc`` brings the
+corrected line and its outcome. A clean or uncorrectable line completes there. A
+corrected line whose dirty bit is clear raises the write-back request, and one
+whose dirty bit is set is dropped. The scheduler drops the write-back at
+insertion if its write queue holds a write to the line, because that write
+would issue first. Together these drop every write-back that a port write
+issues ahead of, and a port write inserted later issues after the write-back
+under ordering rule 3.
+
+The scheduler gives the scrub an insertion port of its own, with the ports
+below, named as seen from ``lh_sched``. ``lh_sched`` forms the read tag of a
+scrub read (kind scrub, slot and port zero).
+
+=====================  =====  =====  ===============================================
+port                   dir    width  meaning
+=====================  =====  =====  ===============================================
+scrub_rd_valid         in     1      a scrub read waits for insertion
+scrub_rd_addr          in     31     its decoded address
+scrub_rd_ready         out    1      inserted this cycle, only in a cycle in which
+                                     no port read is inserted
+scrub_wr_valid         in     1      a scrub write-back waits for insertion
+scrub_wr_addr          in     31     its decoded address
+scrub_wr_data          in     512    the corrected line, held while valid and in
+                                     the cycle after ready
+scrub_wr_ready         out    1      taken this cycle (inserted or dropped), only
+                                     in a cycle in which no port write is inserted
+scrub_wr_drop          out    1      with ready: dropped, a write to the line is
+                                     queued
+=====================  =====  =====  ===============================================
+
+Scrub entries have class 0, no port and no port cap. A scrub write-back is a
+full-line write, so it takes no merge read. Valid does not depend on ready.
+
+Its other ports are ``clk``, ``rst_n``, ``run`` (the port enable of
+``lh_top``: ``CTRL.ENABLE``, init done and no apply pending), ``pause`` (from
+the power manager), ``cfg_scrub_enable``, ``cfg_scrub_interval``,
+``cfg_map_row_bits``, ``cfg_map_two_ranks``, ``cmd1`` and ``bank_row`` as
+``lh_ecc`` has them, the scrub return of ``lh_ecc`` (``scrub_valid``,
+``scrub_data``, ``scrub_outcome`` with the codes of the event type, 0 for
+clean) and ``pass_event``.
+
 Clock gating and reset
 ----------------------
 
@@ -270,6 +390,15 @@ init_done                      in     SUB    per subchannel
 quiescent                      in     1      no transaction in any port or queue
 ecc_ce_event, ecc_ue_event     in     SUB    one-cycle pulses per event
 phy_err_event                  in     SUB    one-cycle pulse per PHY read error
+ecc_event_valid                in     SUB    an ECC event record
+ecc_event                      in     -      39 bits per subchannel
+scrub_pass_event               in     SUB    a scrub pass completed (tied low
+                                             until ``lh_scrub`` is built)
+mark_valid                     out    -      VALID of each mark, SUB x RANKS,
+                                             subchannel major
+mark_device                    out    -      DEVICE of each mark, 4 bits each
+cfg_scrub_enable               out    1
+cfg_scrub_interval             out    24
 ctrl_enable                    out    1      ``CTRL.ENABLE``
 apply_pending                  out    1      any apply waits (ports stop admitting)
 irq                            out    1
@@ -302,6 +431,38 @@ cfg_throttle_force             out    4
 Counters count an event in the cycle after its pulse. The apply takes place in
 the cycle after ``quiescent`` is seen high with an apply pending, and the
 active outputs change in the cycle after that.
+
+``lh_csr`` instantiates ``lh_csr_ras``, which decodes the offsets 0x200 to
+0x27F by itself. Its read data is ORed into the APB read data, and its mapped
+and write-error flags into those of ``lh_csr``. Its four interrupt pulses set
+``IRQ_STATUS`` bits 12 to 15.
+
+lh_csr_ras
+~~~~~~~~~~
+
+=====================  =====  ============  =======================================
+port                   dir    width         meaning
+=====================  =====  ============  =======================================
+clk, rst_n             in     1
+apb_access             in     1             PSEL and PENABLE
+apb_write              in     1             PWRITE
+apb_addr               in     12            word address
+apb_wdata              in     32
+apb_strb_all           in     1             every strobe set
+lock                   in     1             ``LOCK``
+read_data              out    32            zero outside its range
+mapped                 out    1             the offset is one of its registers
+write_error            out    1             a write to it is refused
+ecc_event_valid        in     SUB
+ecc_event              in     SUB x 39
+scrub_pass_event       in     SUB
+irq_set                out    4             ECC_EC, MARK_AUTO, LOG_OVERFLOW,
+                                            SCRUB_PASS
+mark_valid             out    SUB x RANKS
+mark_device            out    SUB x RANKS   4 bits each
+cfg_scrub_enable       out    1
+cfg_scrub_interval     out    24
+=====================  =====  ============  =======================================
 
 lh_axi
 ~~~~~~
@@ -389,6 +550,10 @@ idle                     out    1           both queues and the merge path empty
 ecc_ce_event             out    1
 ecc_ue_event             out    1
 phy_err_event            out    1
+ecc_mark_valid           in     RANKS       marks of this subchannel
+ecc_mark_device          in     RANKS x 4
+ecc_event_valid          out    1           ECC event record
+ecc_event                out    39
 =======================  =====  ==========  ========================================
 
 The command words on ``m_phy_cmd0`` and ``m_phy_cmd1`` come straight from the
@@ -454,6 +619,12 @@ lh_ecc
 port                   dir    width  meaning
 =====================  =====  =====  ===============================================
 clk, rst_n             in     1
+cfg_lat_rl             in     6
+cmd1                   in     36     column slot of the issue register
+bank_row               in     -      open row of every bank of every rank,
+                                     16 bits each (``lh_bank``)
+mark_valid             in     RANKS  marks of this subchannel
+mark_device            in     -      4 bits per rank
 wr_line_valid          in     1      merged write line, cycle n+2 after its WR
 wr_line                in     512
 enc_valid              out    1      one cycle later
@@ -467,15 +638,18 @@ merge_valid            out    1      merge read returns, two cycles
 merge_slot             out    5      write queue index
 merge_data             out    512    corrected line
 merge_err              out    1      uncorrectable
-ce_event, ue_event     out    1      one pulse per corrected or uncorrectable read
+ce_event, ue_event     out    1      one pulse per corrected (not erasure-corrected)
+                                     or uncorrectable read
+event_valid            out    1      ECC event record, with the return
+event                  out    39
 =====================  =====  =====  ===============================================
 
 Units not yet built
 -------------------
 
 The Rowhammer tracker (``lh_rh``), the mitigation queues with metering
-(``lh_mit``), patrol scrub and erasure decoding in ``lh_ecc``, and the power
-manager (``lh_pm``) are not built yet. The rules below are fixed already,
+(``lh_mit``), the patrol scrub (``lh_scrub``) and the power manager
+(``lh_pm``) are not built yet. The rules below are fixed already,
 because the units that are built must leave room for them.
 
 * The tracker's 32-bit LFSR advances 32 steps per tracked ACT through a fixed

@@ -188,11 +188,36 @@ codeword whose syndromes match a single symbol error is corrected. Any other
 codeword is uncorrectable. A burst is uncorrectable when any codeword is, or
 when its corrected codewords locate more than one device, because a failed
 device gives the same location in every codeword. An uncorrectable burst
-returns its data symbols uncorrected. ``ECC_CE`` counts read bursts that were
-corrected and are not uncorrectable, and ``ECC_UE`` counts read bursts that
-decoding found uncorrectable, whether demand or merge reads. A read completed
-by a PHY read error is uncorrectable for its requester but is counted only in
-``PHY_ERR``.
+returns its data symbols uncorrected.
+
+A rank can have one device marked failed (see `Device marking`_). A read of a
+rank with a mark in force is decoded with the symbol of the marked device p as
+an erasure. The codeword's first syndrome gives the erasure value and the
+second checks it, so a codeword is clean when both syndromes are zero,
+corrected at p when the syndromes match a single symbol error at p, and
+uncorrectable otherwise. A burst decoded this way is uncorrectable when any
+codeword is, and erasure-corrected when it is not uncorrectable and any
+codeword was corrected. An erasure and one more wrong symbol in the same
+codeword always make the burst uncorrectable, and such a burst is never
+returned with corrected data. Two or more wrong symbols besides the erasure in
+one codeword, like two wrong symbols in a codeword of an unmarked rank, are
+beyond the code and can be miscorrected.
+
+Every decoded read burst has one of the outcomes below. The outcome applies to
+demand reads, merge reads of partial writes and scrub reads alike, and the
+response is that of a demand read.
+
+===================  ========  ===========  ===============  ========
+outcome              response  counter      IRQ_STATUS bit   log type
+===================  ========  ===========  ===============  ========
+clean                OKAY      none         none             none
+corrected            OKAY      ``ECC_CE``   ``ECC_CE``       1
+erasure-corrected    OKAY      ``ECC_EC``   ``ECC_EC``       2
+uncorrectable        SLVERR    ``ECC_UE``   ``ECC_UE``       3
+===================  ========  ===========  ===============  ========
+
+A read completed by a PHY read error is uncorrectable for its requester but is
+counted only in ``PHY_ERR`` and is not logged.
 
 PHY read errors
 ~~~~~~~~~~~~~~~
@@ -386,7 +411,8 @@ Register access errors
 
 PSLVERR is raised, and the access has no effect, whatever its strobes, for an
 access to an unmapped offset, a write to a read-only register, and, once ``LOCK`` is set, a write to a
-shadowed register, to ``APPLY`` or to ``LOCK``. Reads never fail at a mapped
+shadowed register, to a mark register (``MARK0``, ``MARK1``, ``MARK_CFG``), to
+``APPLY`` or to ``LOCK``. Reads never fail at a mapped
 offset.
 
 Control and status
@@ -441,7 +467,13 @@ bit  name            set by
 2    PHY_ERR0        a PHY read error on subchannel 0
 3    PHY_ERR1        a PHY read error on subchannel 1
 4    APPLY_REFUSED   a refused apply
+12   ECC_EC          an erasure-corrected ECC event
+13   MARK_AUTO       a device marked automatically
+14   LOG_OVERFLOW    ``LOG_STATUS.OVERFLOW`` set
+15   SCRUB_PASS      a patrol scrub pass completed on either subchannel
 ===  ==============  =========================================================
+
+Bits that are not listed are reserved.
 
 Apply
 ~~~~~
@@ -538,6 +570,34 @@ offset   name          fields                                              reset
 PAGE.POLICY is 0 for adaptive, 1 for open page and 2 for closed page (every CAS
 with auto-precharge). Value 3 behaves as 0.
 
+Reliability (direct)
+~~~~~~~~~~~~~~~~~~~~
+
+These registers take effect at once. ``MARK0``, ``MARK1`` and ``MARK_CFG`` are
+locked by ``LOCK``. Their behaviour is described in `Reliability`_.
+
+=======  ===============  ======  ========================================  =====
+offset   name             access  fields                                    reset
+=======  ===============  ======  ========================================  =====
+0x200    MARK0            RW      0 VALID and 7:4 DEVICE of rank 0,         0
+                                  8 VALID and 15:12 DEVICE of rank 1,
+                                  subchannel 0
+0x204    MARK1            RW      as MARK0, subchannel 1                    0
+0x208    MARK_CFG         RW      7:0 THRESHOLD (0 off)                     0
+0x20C    ECC_EC0          CNT     erasure-corrected events, subchannel 0    0
+0x210    ECC_EC1          CNT     erasure-corrected events, subchannel 1    0
+0x214    LOG_STATUS       W1C     0 OVERFLOW, a write of 1 empties the log  0
+0x220    LOG_FIRST_INFO   RO      first event (`Error log`_)                0
+0x224    LOG_FIRST_ROW    RO      15:0 row of the first event               0
+0x228    LOG_LATEST_INFO  RO      latest event                              0
+0x22C    LOG_LATEST_ROW   RO      15:0 row of the latest event              0
+0x240    SCRUB_CTRL       RW      0 ENABLE                                  0
+0x244    SCRUB_INTERVAL   RW      23:0 cycles between scrub reads           16384
+=======  ===============  ======  ========================================  =====
+
+In the reduced build ``MARK1`` and ``ECC_EC1`` read as zero and ignore writes, as
+do the rank 1 fields of ``MARK0``. These offsets stay mapped in both builds.
+
 Refresh
 -------
 
@@ -559,6 +619,150 @@ its postponement bound blocks ACT to its target banks until it issues.
 Nominal refresh mode and ``SB_EN`` are chosen in the test configuration so that
 the sequential read target can be met (the reset value of ``REF_CTRL`` selects
 fine granularity with same-bank refresh).
+
+Reliability
+-----------
+
+Device marking
+~~~~~~~~~~~~~~
+
+Each rank of each subchannel has a mark, a valid bit and a device index, in
+``MARK0`` (subchannel 0) and ``MARK1`` (subchannel 1). A mark is in force when
+its VALID bit is set and its DEVICE is 0 to 9. A mark with DEVICE 10 to 15 is
+held as written and has no effect on decoding. Reads of a rank with a mark in
+force are decoded with that device as an erasure (see `Error correction`_).
+
+Software sets or clears a mark by writing the register. A burst that arrives on
+``m_phyS_rdata`` in the cycle of the write's access phase or later is decoded
+with the new mark, and an earlier burst with the old one. Once ``LOCK`` is set,
+writes to ``MARK0``, ``MARK1`` and ``MARK_CFG`` are refused.
+
+A device is also marked automatically. For every rank and device of each
+subchannel an 8-bit counter counts the corrected bursts (outcome corrected, not
+erasure-corrected) located on that device, and stops at 255. When
+``MARK_CFG.THRESHOLD`` is not zero and a corrected burst brings its counter to
+exactly THRESHOLD, and its rank has no mark in force, the rank's mark is set to
+VALID with that device and ``IRQ_STATUS.MARK_AUTO`` is set. The counting and
+marking work whether ``LOCK`` is set or not. A burst that arrives on
+``m_phyS_rdata`` three or more cycles after the burst that reached the threshold
+is decoded with the new mark. An automatic mark never replaces a mark in force.
+When software writes the ``MARK`` register of that subchannel in the same cycle,
+the write takes effect, the automatic mark is not made and ``MARK_AUTO`` is not
+set. THRESHOLD 0, the reset value, turns automatic marking off. Every
+accepted write to ``MARK_CFG`` clears all counters, so software that wants
+errors to age out rewrites ``MARK_CFG`` periodically. Reset clears the counters
+and the marks.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+Each subchannel has a patrol scrub that reads every line of the subchannel in
+turn, corrects it and writes correctable lines back. It runs while
+``SCRUB_CTRL.ENABLE`` and ``CTRL.ENABLE`` are set, the subchannel's init done is
+high and no apply is pending.
+
+The scrub visits line index i from 0 to N-1, where N is 2^(BG + 2 + 7 + RK +
+ROWS) with BG, RK and ROWS as in `Capacity and DECERR`_. Line i is the DRAM
+location with column i[6:0], bank i[8:7], bank group the next BG bits, rank the
+next RK bits and row the remaining ROWS bits. Because the address map is a
+bijection, a pass visits every line of the configured capacity once. After line
+N-1 the pass is complete, ``IRQ_STATUS.SCRUB_PASS`` is set and the next pass
+starts at line 0. The scrub starts at line 0 after reset, when
+``SCRUB_CTRL.ENABLE`` changes from 0 to 1 and when a map apply changes
+``MAP_CFG``.
+
+A scrub read is requested ``SCRUB_INTERVAL`` cycles after the previous one (an
+interval of 0 acts as 1), or when the previous line has completed, whichever is
+later. A line has completed when its read has returned and its write-back, if
+it has one, has been inserted or dropped. A pass therefore takes at least N
+times the interval, which sets the scrub period. The scrub has at most one line
+outstanding per subchannel. Its read
+is an ordinary entry of the read queue with the lowest class. It enters the
+queue only in a cycle in which no port read is inserted into that subchannel,
+and it counts against no port cap. Once queued it obeys the ordering rules and
+the age cap like any read.
+
+The outcome of the scrub read decides what happens to the line.
+
+=================  ============================================================
+outcome            action
+=================  ============================================================
+clean              none
+corrected          the corrected line is written back as a full-line write
+erasure-corrected  the corrected line is written back as a full-line write
+uncorrectable      no write-back, the line keeps its data and check bits
+=================  ============================================================
+
+A scrub read is counted and logged like any other read (see `Error
+correction`_). The write-back is an entry of the write queue with the lowest
+class. It enters the queue only in a cycle in which no port write is inserted
+into that subchannel.
+
+A scrub write-back never overwrites a port write. It is dropped if a port write
+to the same line issues (WR or WRA) between the scrub read's insertion into the
+read queue and the write-back's WR. A port write inserted after the write-back
+issues after it, so it is never lost. A dropped write-back has no effect, and
+the line keeps the port write's data with its own check bits. The scrub may
+drop a write-back whenever a port write to the line issued after the scrub read
+was inserted, even if it issued before the scrub read's RD.
+
+The scrub changes no data that a port can read. A line that it corrects reads
+the same data before and after, and a later read of it is clean unless a new
+error has appeared.
+
+The scrub pauses while its subchannel is in power-down or self-refresh. While
+paused it requests no line and its interval count stands still, so a pause
+lengthens the period by its duration. A line already requested completes
+normally. Clearing ``SCRUB_CTRL.ENABLE`` stops new requests in the same way.
+
+DRAM contents are undefined after reset, so lines that were never written
+decode as uncorrectable. Software must write every line of the capacity before
+it enables the scrub, or the scrub will count and log those lines.
+
+Error log
+~~~~~~~~~
+
+The error log keeps the first and the latest ECC event of the block since it was
+last cleared. It is a RAS record for privileged software. It holds DRAM
+addresses, so it is kept apart from the telemetry counters, and the integrator
+must place the register block where only privileged software can reach it
+(``s_apb_pprot`` is not checked).
+
+Every corrected, erasure-corrected and uncorrectable read burst is an event,
+whatever its source. Reads completed by a PHY read error are not events.
+
+Each record is two registers. A record whose TYPE is 0 is empty.
+
+``LOG_FIRST_INFO`` and ``LOG_LATEST_INFO``:
+
+=======  ========  ============================================================
+bits     field     meaning
+=======  ========  ============================================================
+1:0      TYPE      0 empty, 1 corrected, 2 erasure-corrected, 3 uncorrectable
+3:2      SOURCE    0 demand read, 1 merge read of a partial write, 2 scrub read
+4        SUB       subchannel
+5        RANK      rank
+11:8     DEVICE    the device corrected (types 1 and 2), or for type 3 the
+                   marked device when a mark was in force and 15 otherwise
+14:12    BG        bank group
+17:16    BANK      bank within the group
+30:24    COL       column (line within the row)
+=======  ========  ============================================================
+
+``LOG_FIRST_ROW`` and ``LOG_LATEST_ROW`` hold the row in bits 15:0.
+
+An event that finds the first record empty is written to it. Every event is
+written to the latest record, so the first event after a clear is in both.
+Events of both subchannels in one cycle are taken in subchannel order, 0 first.
+``LOG_STATUS.OVERFLOW`` is set by the third and every later event since the
+last clear, because each of them overwrites a latest record that is not also
+the first, and ``IRQ_STATUS.LOG_OVERFLOW`` is set in the cycle OVERFLOW changes
+from 0 to 1. A write with bit 0 set to ``LOG_STATUS`` empties both records and
+clears OVERFLOW. An event in the cycle of that write is recorded after the clear.
+
+An event of a burst that arrives on ``m_phyS_rdata`` in cycle t is in the log,
+the counters and ``IRQ_STATUS`` for an APB read whose access phase is in cycle
+t + 4 or later.
 
 Test configuration
 ------------------
