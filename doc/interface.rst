@@ -641,6 +641,34 @@ in that subchannel carry a wrong parity in its header, so the next ACT to that
 sub-bank finds a parity error. ``RH_INJECT`` is refused with PSLVERR once
 ``LOCK`` is set.
 
+Reliability (direct)
+~~~~~~~~~~~~~~~~~~~~
+
+These registers take effect at once. ``MARK0``, ``MARK1`` and ``MARK_CFG`` are
+locked by ``LOCK``. Their behaviour is described in `Reliability`_.
+
+=======  ===============  ======  ========================================  =====
+offset   name             access  fields                                    reset
+=======  ===============  ======  ========================================  =====
+0x200    MARK0            RW      0 VALID and 7:4 DEVICE of rank 0,         0
+                                  8 VALID and 15:12 DEVICE of rank 1,
+                                  subchannel 0
+0x204    MARK1            RW      as MARK0, subchannel 1                    0
+0x208    MARK_CFG         RW      7:0 THRESHOLD (0 off)                     0
+0x20C    ECC_EC0          CNT     erasure-corrected events, subchannel 0    0
+0x210    ECC_EC1          CNT     erasure-corrected events, subchannel 1    0
+0x214    LOG_STATUS       W1C     0 OVERFLOW, a write of 1 empties the log  0
+0x220    LOG_FIRST_INFO   RO      first event (`Error log`_)                0
+0x224    LOG_FIRST_ROW    RO      15:0 row of the first event               0
+0x228    LOG_LATEST_INFO  RO      latest event                              0
+0x22C    LOG_LATEST_ROW   RO      15:0 row of the latest event              0
+0x240    SCRUB_CTRL       RW      0 ENABLE                                  0
+0x244    SCRUB_INTERVAL   RW      23:0 cycles between scrub reads           16384
+=======  ===============  ======  ========================================  =====
+
+In the reduced build ``MARK1`` and ``ECC_EC1`` read as zero and ignore writes, as
+do the rank 1 fields of ``MARK0``. These offsets stay mapped in both builds.
+
 Rowhammer tracking
 ------------------
 
@@ -863,34 +891,6 @@ line request per ``THROTTLE.INTERVAL`` cycles, as a port forced by
 ``THROTTLE.FORCE``. Each entry into the throttled state increments
 ``RH_THROTTLES`` and sets ``IRQ_STATUS.THROTTLE``. Throttling never changes
 what the tracker counts or mitigates.
-
-Reliability (direct)
-~~~~~~~~~~~~~~~~~~~~
-
-These registers take effect at once. ``MARK0``, ``MARK1`` and ``MARK_CFG`` are
-locked by ``LOCK``. Their behaviour is described in `Reliability`_.
-
-=======  ===============  ======  ========================================  =====
-offset   name             access  fields                                    reset
-=======  ===============  ======  ========================================  =====
-0x200    MARK0            RW      0 VALID and 7:4 DEVICE of rank 0,         0
-                                  8 VALID and 15:12 DEVICE of rank 1,
-                                  subchannel 0
-0x204    MARK1            RW      as MARK0, subchannel 1                    0
-0x208    MARK_CFG         RW      7:0 THRESHOLD (0 off)                     0
-0x20C    ECC_EC0          CNT     erasure-corrected events, subchannel 0    0
-0x210    ECC_EC1          CNT     erasure-corrected events, subchannel 1    0
-0x214    LOG_STATUS       W1C     0 OVERFLOW, a write of 1 empties the log  0
-0x220    LOG_FIRST_INFO   RO      first event (`Error log`_)                0
-0x224    LOG_FIRST_ROW    RO      15:0 row of the first event               0
-0x228    LOG_LATEST_INFO  RO      latest event                              0
-0x22C    LOG_LATEST_ROW   RO      15:0 row of the latest event              0
-0x240    SCRUB_CTRL       RW      0 ENABLE                                  0
-0x244    SCRUB_INTERVAL   RW      23:0 cycles between scrub reads           16384
-=======  ===============  ======  ========================================  =====
-
-In the reduced build ``MARK1`` and ``ECC_EC1`` read as zero and ignore writes, as
-do the rank 1 fields of ``MARK0``. These offsets stay mapped in both builds.
 
 Refresh
 -------
