@@ -200,6 +200,7 @@ module lh_sched_row #(
   reg [BANKS-1:0] want_close;
   reg [BANKS-1:0] open_settled_reg;
   reg [BANKS-1:0] conflict_close;
+  reg [BANKS-1:0] idle_close;
   reg [BANKS-1:0] clear_close;
   reg [BANKS-1:0] row_to_bank;
   reg [BANKS-1:0] col_to_bank;
@@ -214,8 +215,12 @@ module lh_sched_row #(
       // that two aged rows of one bank cannot close each other across a mode change.
       conflict_close[b] = ~hit_rd_reg[b] & ~hit_wr_reg[b] & (write_mode ? miss_wr_reg[b] : miss_rd_reg[b]) |
           ~aged_hit_rd_reg[b] & ~aged_hit_wr_reg[b] & (write_mode ? aged_miss_wr_reg[b] : aged_miss_rd_reg[b]);
-      want_close[b] = bank_open[b] & open_settled_reg[b] & (conflict_close[b] | ref_close[b] |
-          (idle_expired_reg[b] & (cfg_page_policy != POLICY_OPEN)));
+
+      // the idle timer also runs while the other mode holds the bus, so it leaves a row alone
+      // while hits to it are queued
+      idle_close[b] = idle_expired_reg[b] & ~hit_rd_reg[b] & ~hit_wr_reg[b] &
+          (cfg_page_policy != POLICY_OPEN);
+      want_close[b] = bank_open[b] & open_settled_reg[b] & (conflict_close[b] | ref_close[b] | idle_close[b]);
       clear_close[b] = ~bank_open[b] | (row_pre & row_to_bank[b]) | (row_preab & row_rank == r[0]) |
           (col_ap & col_to_bank[b]);
     end

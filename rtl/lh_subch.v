@@ -76,6 +76,7 @@ module lh_subch (
   // bank timing
   wire [`LH_CMD_W-1:0] cmd0;
   wire [`LH_CMD_W-1:0] cmd1;
+  wire sched_idle;
   wire [BANKS-1:0] bank_open;
   wire [BANKS*`LH_ROW_W-1:0] bank_row;
   wire [BANKS-1:0] act_ok;
@@ -209,8 +210,36 @@ module lh_subch (
       .wdone_port(wdone_port),
       .wdone_tag(wdone_tag),
       .wdone_err(wdone_err),
-      .idle(idle)
+      .idle(sched_idle)
   );
+
+  // writes between their WR and the data burst
+  // the write queue frees an entry at its WR, so the subchannel only counts as idle once the
+  // burst has left the phy, otherwise an apply could change WL under data in the delay line
+  localparam FLIGHT_W = 7;
+
+  wire wr_issue = (cmd1[`LH_C_OP+:4] == `LH_OP_WR) || (cmd1[`LH_C_OP+:4] == `LH_OP_WRA);
+  reg [FLIGHT_W-1:0] wr_flight_reg;
+  reg [FLIGHT_W-1:0] wr_flight_next;
+
+  always @* begin
+    wr_flight_next = wr_flight_reg;
+    if (wr_issue && !m_phy_wdata_valid) begin
+      wr_flight_next = wr_flight_reg + 1'b1;
+    end else if (!wr_issue && m_phy_wdata_valid) begin
+      wr_flight_next = wr_flight_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_flight_reg <= {FLIGHT_W{1'b0}};
+    end else begin
+      wr_flight_reg <= wr_flight_next;
+    end
+  end
+
+  assign idle = sched_idle & ~wr_issue & (wr_flight_reg == {FLIGHT_W{1'b0}});
 
   // phy interface and ecc
   wire enc_valid;
