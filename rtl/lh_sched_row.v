@@ -217,9 +217,11 @@ module lh_sched_row #(
           ~aged_hit_rd_reg[b] & ~aged_hit_wr_reg[b] & (write_mode ? aged_miss_wr_reg[b] : aged_miss_rd_reg[b]);
 
       // the idle timer also runs while the other mode holds the bus, so it leaves a row alone
-      // while hits to it are queued
-      idle_close[b] = idle_expired_reg[b] & ~hit_rd_reg[b] & ~hit_wr_reg[b] &
-          (cfg_page_policy != POLICY_OPEN);
+      // while hits to it are queued, unless a miss of the current mode waits behind hits of the
+      // other mode
+      idle_close[b] = idle_expired_reg[b] & (cfg_page_policy != POLICY_OPEN) &
+          ~(write_mode ? hit_wr_reg[b] : hit_rd_reg[b]) &
+          (~(write_mode ? hit_rd_reg[b] : hit_wr_reg[b]) | (write_mode ? miss_wr_reg[b] : miss_rd_reg[b]));
       want_close[b] = bank_open[b] & open_settled_reg[b] & (conflict_close[b] | ref_close[b] | idle_close[b]);
       clear_close[b] = ~bank_open[b] | (row_pre & row_to_bank[b]) | (row_preab & row_rank == r[0]) |
           (col_ap & col_to_bank[b]);
