@@ -540,6 +540,40 @@ word, whether it comes from the RAM or a forwarding path.
 The LFSR advances in stage C, once per ACT, through a fixed 32-step XOR
 matrix, which is the single-step update written out 32 times.
 
+Update rules
+~~~~~~~~~~~~
+
+Stage C applies the rules of the interface specification in this order:
+
+1. A parity error replaces the word by a fresh HEAVY table and the age is
+   taken as 0, so no window rule applies and no window event is raised.
+   Otherwise, with an age of 1 or more, the table is reset and the mode
+   changes by age.
+2. If S is above L, S is set to L and the mode becomes HEAVY.
+3. The row hits, takes the lowest free entry, or decrements every count. On a
+   full-table miss in LIGHT or OVERLAP mode S increments, and if S is then L
+   or more, S is set to L and the mode becomes HEAVY. In HEAVY mode a
+   full-table miss leaves S unchanged.
+4. The estimate is compared with T, and a row that reaches it frees its entry.
+5. The sample decision uses the mode after step 3.
+
+A mode change to HEAVY in step 2 or 3 raises ``ev_to_heavy``.
+``ev_heavy_window`` is raised when the mode before step 1 is HEAVY and the age
+is 1 or more, and ``ev_to_light`` when that mode is HEAVY or OVERLAP and step 1
+makes it LIGHT. Every event of an ACT pulses in cycle n+3, together with its
+trigger, also when ``clear_all`` discards its update. A ``clear_all`` in the
+cycle of a window tick leaves the age at 0.
+
+In the cycle in which ``lfsr_load`` is high, an ACT in stage C finds the seed
+as the LFSR state, and the LFSR then advances from it. The first cycle after
+reset acts as a load, so ``lfsr_load`` must be high in the first cycle in which
+``cfg_rh_seed`` shows a new seed.
+
+``inject_parity`` inverts the header parity of the RAM copy of the first word
+written after the cycle of the pulse. The forwarded copies are not corrupted,
+so an ACT to that sub-bank issued one to three cycles after the ACT that made
+the word finds no error, and its own write-back is correct.
+
 Ports
 ~~~~~
 
