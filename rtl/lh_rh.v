@@ -91,6 +91,7 @@ module lh_rh #(
   reg [1:0]         c_port_reg;
   reg [WORD_W-1:0]  c_word_reg;
   reg               c_check_reg;
+  reg               c_fwd_reg;
 
   reg               d_valid_reg;
   reg [SB_IDX_W-1:0] d_sb_reg;
@@ -151,10 +152,11 @@ module lh_rh #(
       c_port_reg  <= b_port_reg;
       c_word_reg  <= b_word;
       c_check_reg <= !fwd_d_to_b && !fwd_e_to_b;
+      c_fwd_reg   <= c_valid_reg && (c_sb_reg == b_sb_reg);
     end
   end
 
-  // stage C: per-sub-bank state and age
+  // stage C: per-sub-bank state and age, with the D to C match decoded a cycle early
   wire              fwd_d_to_c;
   wire [WORD_W-1:0] c_word;
   wire              c_check;
@@ -163,7 +165,7 @@ module lh_rh #(
   wire [1:0]        c_state;
   wire [1:0]        c_age;
 
-  assign fwd_d_to_c = d_valid_reg && (d_sb_reg == c_sb_reg);
+  assign fwd_d_to_c = c_fwd_reg;
   assign c_word = fwd_d_to_c ? d_word_reg : c_word_reg;
   assign c_check = c_check_reg && !fwd_d_to_c;
   assign c_state = state_all[2*c_sb_reg+:2];
@@ -226,6 +228,7 @@ module lh_rh #(
 
   lh_rh_update u_update (
       .word(c_word),
+      .ram_word(c_word_reg),
       .check(c_check),
       .state(c_state),
       .age(c_age),

@@ -1,5 +1,6 @@
 module lh_rh_update (
     input  wire [687:0] word,
+    input  wire [687:0] ram_word,
     input  wire         check,
     input  wire [  1:0] state,
     input  wire [  1:0] age,
@@ -42,6 +43,10 @@ module lh_rh_update (
 
   wire [COUNT_W-1:0] s_word;
   wire [        1:0] mode_word;
+  wire               word_parity_unused;
+
+  // the header parity of the word in use is rebuilt, and only ram data is checked
+  assign word_parity_unused = word[W_PARITY];
 
   assign s_word = word[W_S+:COUNT_W];
   assign mode_word = word[W_MODE+:2];
@@ -77,7 +82,7 @@ module lh_rh_update (
 
       assign live[i] = |entry_count;
       assign match[i] = live[i] && (entry_tag == tag);
-      assign entry_bad[i] = ^entry_keep[i];
+      assign entry_bad[i] = ^ram_word[i*ENTRY_W+:ENTRY_W];
 
       // count + 1 + S reaches T exactly when count reaches T - 1 - S
       assign reach[i] = thr[THR_W-1] || (entry_count >= thr[COUNT_W-1:0]);
@@ -87,11 +92,11 @@ module lh_rh_update (
     end
   endgenerate
 
-  // parity check of ram data
+  // parity check of ram data, which skips the forwarding mux because a forwarded word is not checked
   wire header_bad;
   wire parity_err;
 
-  assign header_bad = (^word[W_PARITY:W_S]) || (mode_word == MODE_ILLEGAL);
+  assign header_bad = (^ram_word[W_PARITY:W_S]) || (ram_word[W_MODE+:2] == MODE_ILLEGAL);
   assign parity_err = check && (state == STATE_WORD) && (header_bad || (|entry_bad));
 
   // state and window age
