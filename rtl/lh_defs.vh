@@ -53,6 +53,9 @@
 `define LH_WQ_IDX_W 5
 `define LH_MERGE_LINES 4
 
+// mitigation queue entries per bank
+`define LH_MIT_DEPTH 4
+
 // decoded dram address
 `define LH_ROW_W 16
 `define LH_COL_W 7
@@ -180,6 +183,25 @@
 `define LH_REG_PAGE 12'h114
 `define LH_REG_QOS_MAP 12'h118
 `define LH_REG_THROTTLE 12'h11C
+
+`define LH_REG_RH_CFG 12'h140
+`define LH_REG_RH_THRESH 12'h144
+`define LH_REG_RH_PROB 12'h148
+`define LH_REG_RH_SEED 12'h14C
+`define LH_REG_RH_WINDOW 12'h150
+`define LH_REG_METER_IVL 12'h154
+`define LH_REG_METER_BUDGET 12'h158
+`define LH_REG_RH_STATUS 12'h160
+`define LH_REG_RH_INJECT 12'h164
+`define LH_REG_RH_MIT_COUNT 12'h180
+`define LH_REG_RH_MIT_SAMPLE 12'h184
+`define LH_REG_RH_MIT_ACTS 12'h188
+`define LH_REG_RH_TO_HEAVY 12'h18C
+`define LH_REG_RH_HEAVY_WINDOWS 12'h190
+`define LH_REG_RH_TO_LIGHT 12'h194
+`define LH_REG_RH_ACT_STALLS 12'h198
+`define LH_REG_RH_THROTTLES 12'h19C
+`define LH_REG_RH_PARITY_ERRS 12'h1A0
 
 `define LH_VERSION 32'h0001_0000
 

@@ -14,6 +14,7 @@ rtl/lh_ecc_dec.v
 rtl/lh_ecc_enc.v
 rtl/lh_map.v
 rtl/lh_map_check.v
+rtl/lh_mit.v
 rtl/lh_phy.v
 rtl/lh_ram_1r1w.v
 rtl/lh_ref.v

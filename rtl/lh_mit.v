@@ -1,0 +1,276 @@
+`include "lh_defs.vh"
+
+module lh_mit #(
+    parameter RANKS = `LH_RANKS,
+    parameter BANKS = `LH_RANKS * `LH_BANKS,
+    parameter BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2,
+    parameter DEPTH = `LH_MIT_DEPTH
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire [           4:0] cfg_row_bits,
+    input  wire [           1:0] cfg_radius,
+    input  wire                  trig_valid,
+    input  wire [BANK_IDX_W-1:0] trig_bank,
+    input  wire [ `LH_ROW_W-1:0] trig_row,
+    input  wire                  trig_widen,
+    input  wire                  trig_sample,
+    input  wire [           1:0] trig_port,
+    input  wire [ `LH_CMD_W-1:0] cmd0,
+    input  wire                  cmd0_mit,
+    input  wire [     BANKS-1:0] bank_open,
+    input  wire [     BANKS-1:0] act_allowed,
+    input  wire [     BANKS-1:0] bank_work,
+    output reg                   mit_valid,
+    output reg  [ `LH_CMD_W-1:0] mit_cmd,
+    output reg  [           1:0] mit_port,
+    output wire [     BANKS-1:0] bank_hold,
+    output wire [     BANKS-1:0] bank_busy,
+    output wire                  charge_valid,
+    output wire [           1:0] charge_port,
+    output wire                  ev_mit_count,
+    output wire                  ev_mit_sample,
+    output wire                  ev_stall,
+    output wire                  idle
+);
+
+  localparam ROW_W = `LH_ROW_W;
+  localparam NEXT_W = ROW_W + 1;
+  localparam COUNT_W = 3;
+  localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH;
+
+  integer b;
+
+  // issue register decode
+  wire [3:0] row_op = cmd0[`LH_C_OP+:4];
+  wire [5:0] row_wide = {cmd0[`LH_C_RANK], cmd0[`LH_C_BG+:3], cmd0[`LH_C_BANK+:2]};
+  wire [BANK_IDX_W-1:0] row_bank = row_wide[BANK_IDX_W-1:0];
+  wire row_act = (row_op == `LH_OP_ACT);
+  wire cmd_fields_unused = ^{row_wide, cmd0[`LH_C_ROW+:ROW_W], cmd0[`LH_C_COL+:`LH_COL_W],
+                             cmd0[`LH_C_PHASE+:3]};
+
+  reg [BANKS-1:0] act_now;
+
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      act_now[b] = row_act & (row_bank == b[BANK_IDX_W-1:0]);
+    end
+  end
+
+  wire [BANKS-1:0] demand_now = act_now & {BANKS{~cmd0_mit}};
+  wire [BANKS-1:0] mit_now = act_now & {BANKS{cmd0_mit}};
+
+  // ACTs whose triggers have not reached the queues, one cycle per stage behind the issue register
+  reg [BANKS-1:0] demand_stage1_reg;
+  reg [BANKS-1:0] demand_stage2_reg;
+  reg [BANKS-1:0] demand_stage3_reg;
+  reg [BANKS-1:0] mit_stage1_reg;
+  reg [BANKS-1:0] mit_stage2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      demand_stage1_reg <= {BANKS{1'b0}};
+      demand_stage2_reg <= {BANKS{1'b0}};
+      demand_stage3_reg <= {BANKS{1'b0}};
+      mit_stage1_reg <= {BANKS{1'b0}};
+      mit_stage2_reg <= {BANKS{1'b0}};
+    end else begin
+      demand_stage1_reg <= demand_now;
+      demand_stage2_reg <= demand_stage1_reg;
+      demand_stage3_reg <= demand_stage2_reg;
+      mit_stage1_reg <= mit_now;
+      mit_stage2_reg <= mit_stage1_reg;
+    end
+  end
+
+  wire [BANKS-1:0] mit_in_flight = mit_now | mit_stage1_reg | mit_stage2_reg;
+
+  // victim range of a trigger, clipped to the bank
+  wire [NEXT_W-1:0] row_limit = ~({NEXT_W{1'b1}} << cfg_row_bits);
+  wire [NEXT_W-1:0] trig_row_wide = {1'b0, trig_row};
+  wire [NEXT_W-1:0] radius_wide = {{(NEXT_W - 2) {1'b0}}, cfg_radius};
+  wire [NEXT_W-1:0] trig_low = (trig_row_wide >= radius_wide) ? trig_row_wide - radius_wide : {NEXT_W{1'b0}};
+  wire [NEXT_W-1:0] trig_high_sum = trig_row_wide + radius_wide;
+  wire [NEXT_W-1:0] trig_high = (trig_high_sum > row_limit) ? row_limit : trig_high_sum;
+  wire [NEXT_W-1:0] new_low = (trig_low == trig_row_wide) ? trig_row_wide + 1'b1 : trig_low;
+
+  // round-robin pointer over the banks
+  reg [BANK_IDX_W-1:0] last_reg;
+  reg [1:0] offer_port_reg;
+
+  wire [BANKS-1:0] head_ready;
+  wire [BANKS*ROW_W-1:0] head_row;
+  wire [BANKS*2-1:0] head_port;
+  wire [BANKS*COUNT_W-1:0] queue_count;
+  wire [BANKS-1:0] busy;
+  wire [BANKS-1:0] hold;
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      localparam [BANK_IDX_W-1:0] BANK_INDEX = gb;
+
+      // entry 0 is the head, later entries shift down when it retires
+      reg [COUNT_W-1:0] count_reg;
+      reg [NEXT_W-1:0] low_reg[0:DEPTH-1];
+      reg [ROW_W-1:0] high_reg[0:DEPTH-1];
+      reg [ROW_W-1:0] aggressor_reg[0:DEPTH-1];
+      reg [DEPTH-1:0] skip_reg;
+      reg [1:0] port_reg[0:DEPTH-1];
+
+      wire trig_here = trig_valid & (trig_bank == BANK_INDEX);
+      wire push = trig_here & ~trig_widen;
+      wire widen = trig_here & trig_widen;
+      wire serve = mit_now[gb];
+      wire has_head = (count_reg != {COUNT_W{1'b0}});
+      wire exhausted = low_reg[0] > {1'b0, high_reg[0]};
+      wire retire = has_head & exhausted & ~bank_open[gb] & ~mit_in_flight[gb] & ~widen;
+      wire [COUNT_W-1:0] count_after_retire = count_reg - {{(COUNT_W - 1) {1'b0}}, retire};
+
+      // demand ACTs still on their way to the queue
+      wire [2:0] pending = {2'b00, demand_now[gb]} + {2'b00, demand_stage1_reg[gb]} +
+          {2'b00, demand_stage2_reg[gb]} + {2'b00, demand_stage3_reg[gb]};
+
+      // head after this cycle's mitigation ACT, then widened by a trigger of its own ACTs
+      reg [NEXT_W-1:0] served_low;
+      reg [NEXT_W-1:0] head_low;
+      reg [ROW_W-1:0] head_high;
+      reg head_skip;
+      wire [NEXT_W-1:0] aggressor_wide = {1'b0, aggressor_reg[0]};
+
+      always @* begin
+        served_low = low_reg[0];
+        if (serve) begin
+          served_low = low_reg[0] + 1'b1;
+          if (skip_reg[0] && (served_low == aggressor_wide)) begin
+            served_low = low_reg[0] + {{(NEXT_W - 2) {1'b0}}, 2'd2};
+          end
+        end
+
+        head_low = served_low;
+        head_high = high_reg[0];
+        head_skip = skip_reg[0];
+        if (widen) begin
+          if (trig_low < served_low) begin
+            head_low = trig_low;
+          end
+          if (trig_high > {1'b0, high_reg[0]}) begin
+            head_high = trig_high[ROW_W-1:0];
+          end
+          if ((aggressor_wide >= trig_low) && (aggressor_wide <= trig_high)) begin
+            head_skip = 1'b0;
+          end
+        end
+      end
+
+      integer e;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg <= {COUNT_W{1'b0}};
+          skip_reg <= {DEPTH{1'b0}};
+          for (e = 0; e < DEPTH; e = e + 1) begin
+            low_reg[e] <= {NEXT_W{1'b0}};
+            high_reg[e] <= {ROW_W{1'b0}};
+            aggressor_reg[e] <= {ROW_W{1'b0}};
+            port_reg[e] <= 2'd0;
+          end
+        end else begin
+          count_reg <= count_after_retire + {{(COUNT_W - 1) {1'b0}}, push};
+
+          if (retire) begin
+            for (e = 0; e < DEPTH - 1; e = e + 1) begin
+              low_reg[e] <= low_reg[e+1];
+              high_reg[e] <= high_reg[e+1];
+              aggressor_reg[e] <= aggressor_reg[e+1];
+              skip_reg[e] <= skip_reg[e+1];
+              port_reg[e] <= port_reg[e+1];
+            end
+          end else begin
+            low_reg[0] <= head_low;
+            high_reg[0] <= head_high;
+            skip_reg[0] <= head_skip;
+          end
+
+          // new entry at the tail
+          for (e = 0; e < DEPTH; e = e + 1) begin
+            if (push && (count_after_retire == e[COUNT_W-1:0])) begin
+              low_reg[e] <= new_low;
+              high_reg[e] <= trig_high[ROW_W-1:0];
+              aggressor_reg[e] <= trig_row;
+              skip_reg[e] <= 1'b1;
+              port_reg[e] <= trig_port;
+            end
+          end
+        end
+      end
+
+      assign head_ready[gb] = has_head & ~exhausted;
+      assign head_row[gb*ROW_W+:ROW_W] = low_reg[0][ROW_W-1:0];
+      assign head_port[gb*2+:2] = port_reg[0];
+      assign queue_count[gb*COUNT_W+:COUNT_W] = count_reg;
+      assign busy[gb] = |queue_count[gb*COUNT_W+:COUNT_W];
+
+      // every trigger in flight must find room
+      assign hold[gb] = has_head | ({1'b0, count_reg} + {1'b0, pending} >= {1'b0, DEPTH_COUNT});
+    end
+  endgenerate
+
+  // offer: the next ready bank after the last one served
+  wire [BANKS-1:0] ready = head_ready & act_allowed;
+  wire [BANKS-1:0] above_last = ({BANKS{1'b1}} << last_reg) << 1;
+  wire [BANKS-1:0] ready_above = ready & above_last;
+  wire [BANKS-1:0] pick_set = (|ready_above) ? ready_above : ready;
+  wire [BANKS-1:0] pick = pick_set & ~(pick_set - 1'b1);
+
+  reg [BANK_IDX_W-1:0] pick_bank;
+  reg [ROW_W-1:0] pick_row;
+  reg [5:0] pick_wide;
+
+  always @* begin
+    pick_bank = {BANK_IDX_W{1'b0}};
+    pick_row = {ROW_W{1'b0}};
+    mit_port = 2'd0;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (pick[b]) begin
+        pick_bank = pick_bank | b[BANK_IDX_W-1:0];
+        pick_row = pick_row | head_row[b*ROW_W+:ROW_W];
+        mit_port = mit_port | head_port[b*2+:2];
+      end
+    end
+
+    pick_wide = {{(6 - BANK_IDX_W) {1'b0}}, pick_bank};
+    mit_valid = |ready;
+    mit_cmd = {`LH_CMD_W{1'b0}};
+    if (mit_valid) begin
+      mit_cmd[`LH_C_OP+:4] = `LH_OP_ACT;
+      mit_cmd[`LH_C_PHASE+:3] = `LH_ROW_PHASE;
+      mit_cmd[`LH_C_RANK] = pick_wide[BANK_IDX_W-1] & (RANKS > 1);
+      mit_cmd[`LH_C_BG+:`LH_BG_BITS] = pick_wide[2+:`LH_BG_BITS];
+      mit_cmd[`LH_C_BANK+:2] = pick_wide[1:0];
+      mit_cmd[`LH_C_ROW+:ROW_W] = pick_row;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_reg <= {BANK_IDX_W{1'b1}};
+      offer_port_reg <= 2'd0;
+    end else begin
+      offer_port_reg <= mit_port;
+      if (row_act && cmd0_mit) begin
+        last_reg <= row_bank;
+      end
+    end
+  end
+
+  assign bank_hold = hold;
+  assign bank_busy = busy;
+  assign charge_valid = row_act & cmd0_mit;
+  assign charge_port = offer_port_reg;
+  assign ev_mit_count = trig_valid & ~trig_sample;
+  assign ev_mit_sample = trig_valid & trig_sample;
+  assign ev_stall = |(hold & bank_work);
+  assign idle = ~|busy;
+
+endmodule
