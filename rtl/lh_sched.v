@@ -42,7 +42,16 @@ module lh_sched #(
     input  wire [RANKS*2-1:0]                  ref_sb_bank,
     output wire [RANKS-1:0]                    ref_issue,
     input  wire                                rd_block,
+    input  wire                                mit_valid,
+    input  wire [`LH_CMD_W-1:0]                mit_cmd,
+    input  wire [1:0]                          mit_port,
+    input  wire [BANKS-1:0]                    bank_hold,
+    input  wire [BANKS-1:0]                    bank_busy,
+    output wire [BANKS-1:0]                    act_allowed,
+    output wire [BANKS-1:0]                    bank_work,
     output wire [`LH_CMD_W-1:0]                cmd0,
+    output wire                                cmd0_mit,
+    output wire [1:0]                          cmd0_port,
     output wire [`LH_CMD_W-1:0]                cmd1,
     output wire [`LH_RT_W-1:0]                 rd_tag,
     output wire                                wr_line_valid,
@@ -60,6 +69,8 @@ module lh_sched #(
 
   // issue register
   reg [`LH_CMD_W-1:0] cmd0_reg;
+  reg cmd0_mit_reg;
+  reg [1:0] cmd0_port_reg;
   reg [`LH_CMD_W-1:0] cmd1_reg;
   reg [`LH_RT_W-1:0] rd_tag_reg;
 
@@ -108,7 +119,7 @@ module lh_sched #(
   // column readiness with the closing bits
   wire [BANKS-1:0] closing;
   wire [RANKS-1:0] rank_closing;
-  wire [BANKS-1:0] act_allowed;
+  wire [BANKS-1:0] demand_act_allowed = act_allowed & ~bank_hold;
   wire [BANKS-1:0] rank_closing_bank;
   wire [BANKS-1:0] rank_hold_bank;
   wire [1:0] rank_hold;
@@ -128,8 +139,9 @@ module lh_sched #(
     end
   endgenerate
 
-  assign rd_allowed = rd_ok & ~closing & ~rank_closing_bank & ~rank_hold_bank & {BANKS{~rd_block}};
-  assign wr_allowed = wr_ok & ~closing & ~rank_closing_bank & ~rank_hold_bank;
+  // mitigation keeps demand column commands off its banks
+  assign rd_allowed = rd_ok & ~closing & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank & {BANKS{~rd_block}};
+  assign wr_allowed = wr_ok & ~closing & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank;
 
   // queues
   wire rank_prefer;
@@ -148,6 +160,7 @@ module lh_sched #(
   wire rq_cas_aged;
   wire rq_act_found;
   wire [`LH_A_W-1:0] rq_act_addr;
+  wire [1:0] rq_act_port;
   wire [`LH_RQ_DEPTH-1:0] rq_valid;
   wire [`LH_RQ_DEPTH-1:0] rq_hit;
   wire [`LH_RQ_DEPTH-1:0] rq_aged;
@@ -172,7 +185,7 @@ module lh_sched #(
       .bank_open(bank_open),
       .bank_row(bank_row),
       .cas_allowed(rd_allowed),
-      .act_allowed(act_allowed),
+      .act_allowed(demand_act_allowed),
       .rank_prefer(rank_prefer),
       .last_group(last_group),
       .release_valid(release_valid),
@@ -185,6 +198,7 @@ module lh_sched #(
       .cas_aged(rq_cas_aged),
       .act_found(rq_act_found),
       .act_addr(rq_act_addr),
+      .act_port(rq_act_port),
       .entry_valid(rq_valid),
       .entry_hit(rq_hit),
       .entry_aged(rq_aged),
@@ -203,6 +217,7 @@ module lh_sched #(
   wire merge_urgent;
   wire wq_act_found;
   wire [`LH_A_W-1:0] wq_act_addr;
+  wire [1:0] wq_act_port;
   wire [`LH_WQ_DEPTH-1:0] wq_valid;
   wire [`LH_WQ_DEPTH-1:0] wq_hit;
   wire [`LH_WQ_DEPTH-1:0] wq_aged;
@@ -238,7 +253,7 @@ module lh_sched #(
       .bank_row(bank_row),
       .wr_allowed(wr_allowed),
       .rd_allowed(rd_allowed),
-      .act_allowed(act_allowed),
+      .act_allowed(demand_act_allowed),
       .write_mode(write_mode),
       .rank_prefer(rank_prefer),
       .last_group(last_group),
@@ -253,6 +268,7 @@ module lh_sched #(
       .merge_urgent(merge_urgent),
       .act_found(wq_act_found),
       .act_addr(wq_act_addr),
+      .act_port(wq_act_port),
       .entry_valid(wq_valid),
       .entry_hit(wq_hit),
       .entry_aged(wq_aged),
@@ -280,6 +296,8 @@ module lh_sched #(
 
   // pickers
   wire [`LH_CMD_W-1:0] row_cmd;
+  wire row_mit;
+  wire [1:0] row_port;
   wire [`LH_CMD_W-1:0] col_cmd;
   wire [`LH_RT_W-1:0] col_tag;
   wire [BANKS-1:0] keep_open;
@@ -303,8 +321,14 @@ module lh_sched #(
       .wq_read(wq_read),
       .rq_act_found(rq_act_found),
       .rq_act_addr(rq_act_addr),
+      .rq_act_port(rq_act_port),
       .wq_act_found(wq_act_found),
       .wq_act_addr(wq_act_addr),
+      .wq_act_port(wq_act_port),
+      .mit_valid(mit_valid),
+      .mit_cmd(mit_cmd),
+      .mit_port(mit_port),
+      .bank_busy(bank_busy),
       .bank_open(bank_open),
       .bank_row(bank_row),
       .act_ok(act_ok),
@@ -320,11 +344,14 @@ module lh_sched #(
       .cmd0(cmd0_reg),
       .cmd1(cmd1_reg),
       .row_cmd(row_cmd),
+      .row_mit(row_mit),
+      .row_port(row_port),
       .closing(closing),
       .rank_closing(rank_closing),
       .act_allowed(act_allowed),
       .keep_open(keep_open),
-      .predict_open(predict_open)
+      .predict_open(predict_open),
+      .bank_work(bank_work)
   );
 
   lh_sched_col u_col (
@@ -373,16 +400,22 @@ module lh_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd0_reg <= {`LH_CMD_W{1'b0}};
+      cmd0_mit_reg <= 1'b0;
+      cmd0_port_reg <= 2'd0;
       cmd1_reg <= {`LH_CMD_W{1'b0}};
       rd_tag_reg <= {`LH_RT_W{1'b0}};
     end else begin
       cmd0_reg <= row_cmd;
+      cmd0_mit_reg <= row_mit;
+      cmd0_port_reg <= row_port;
       cmd1_reg <= col_cmd;
       rd_tag_reg <= col_tag;
     end
   end
 
   assign cmd0 = cmd0_reg;
+  assign cmd0_mit = cmd0_mit_reg;
+  assign cmd0_port = cmd0_port_reg;
   assign cmd1 = cmd1_reg;
   assign rd_tag = rd_tag_reg;
   assign idle = rq_empty & wq_empty;

@@ -24,8 +24,14 @@ module lh_sched_row #(
     input  wire [WQ_DEPTH-1:0]            wq_read,
     input  wire                           rq_act_found,
     input  wire [`LH_A_W-1:0]             rq_act_addr,
+    input  wire [1:0]                     rq_act_port,
     input  wire                           wq_act_found,
     input  wire [`LH_A_W-1:0]             wq_act_addr,
+    input  wire [1:0]                     wq_act_port,
+    input  wire                           mit_valid,
+    input  wire [`LH_CMD_W-1:0]           mit_cmd,
+    input  wire [1:0]                     mit_port,
+    input  wire [BANKS-1:0]               bank_busy,
     input  wire [BANKS-1:0]               bank_open,
     input  wire [BANKS*`LH_ROW_W-1:0]     bank_row,
     input  wire [BANKS-1:0]               act_ok,
@@ -41,11 +47,14 @@ module lh_sched_row #(
     input  wire [`LH_CMD_W-1:0]           cmd0,
     input  wire [`LH_CMD_W-1:0]           cmd1,
     output reg  [`LH_CMD_W-1:0]           row_cmd,
+    output reg                            row_mit,
+    output reg  [1:0]                     row_port,
     output wire [BANKS-1:0]               closing,
     output wire [RANKS-1:0]               rank_closing,
     output wire [BANKS-1:0]               act_allowed,
     output wire [BANKS-1:0]               keep_open,
-    output wire [BANKS-1:0]               predict_open
+    output wire [BANKS-1:0]               predict_open,
+    output wire [BANKS-1:0]               bank_work
 );
 
   localparam ENTRIES = RQ_DEPTH + WQ_DEPTH;
@@ -214,7 +223,7 @@ module lh_sched_row #(
       // that two aged rows of one bank cannot close each other across a mode change.
       conflict_close[b] = ~hit_rd_reg[b] & ~hit_wr_reg[b] & (write_mode ? miss_wr_reg[b] : miss_rd_reg[b]) |
           ~aged_hit_rd_reg[b] & ~aged_hit_wr_reg[b] & (write_mode ? aged_miss_wr_reg[b] : aged_miss_rd_reg[b]);
-      want_close[b] = bank_open[b] & open_settled_reg[b] & (conflict_close[b] | ref_close[b] |
+      want_close[b] = bank_open[b] & open_settled_reg[b] & (conflict_close[b] | ref_close[b] | bank_busy[b] |
           (idle_expired_reg[b] & (cfg_page_policy != POLICY_OPEN)));
       clear_close[b] = ~bank_open[b] | (row_pre & row_to_bank[b]) | (row_preab & row_rank == r[0]) |
           (col_ap & col_to_bank[b]);
@@ -271,6 +280,7 @@ module lh_sched_row #(
   wire [BANKS-1:0] pre_candidate = closing_reg & pre_ok;
   reg [BANK_IDX_W-1:0] pre_bank;
   reg [`LH_A_W-1:0] act_addr;
+  reg [1:0] act_port;
   reg act_take;
 
   always @* begin
@@ -287,9 +297,11 @@ module lh_sched_row #(
     if (write_mode ? wq_act_found : !rq_act_found) begin
       act_take = wq_act_found;
       act_addr = wq_act_addr;
+      act_port = wq_act_port;
     end else begin
       act_take = rq_act_found & (~write_mode | ~write_work[rq_act_addr[`LH_A_BANK+:BANK_IDX_W]]);
       act_addr = rq_act_addr;
+      act_port = rq_act_port;
     end
   end
 
@@ -312,6 +324,8 @@ module lh_sched_row #(
 
   always @* begin
     row_cmd = {`LH_CMD_W{1'b0}};
+    row_mit = 1'b0;
+    row_port = 2'd0;
     chosen = 1'b0;
 
     // refresh at its bound
@@ -327,6 +341,14 @@ module lh_sched_row #(
         row_cmd[`LH_C_RANK] = r[0];
         chosen = 1'b1;
       end
+    end
+
+    // mitigation activates
+    if (!chosen && mit_valid) begin
+      row_cmd = mit_cmd;
+      row_mit = 1'b1;
+      row_port = mit_port;
+      chosen = 1'b1;
     end
 
     // closing banks
@@ -353,6 +375,7 @@ module lh_sched_row #(
       row_cmd[`LH_C_BG+:3] = act_addr[`LH_A_BG+:3];
       row_cmd[`LH_C_BANK+:2] = act_addr[`LH_A_BANK+:2];
       row_cmd[`LH_C_ROW+:`LH_ROW_W] = act_addr[`LH_A_ROW+:`LH_ROW_W];
+      row_port = act_port;
       chosen = 1'b1;
     end
 
@@ -366,6 +389,8 @@ module lh_sched_row #(
 
     if (!run) begin
       row_cmd = {`LH_CMD_W{1'b0}};
+      row_mit = 1'b0;
+      row_port = 2'd0;
     end
   end
 
@@ -379,6 +404,7 @@ module lh_sched_row #(
   assign closing = closing_reg;
   assign rank_closing = rank_closing_reg;
   assign act_allowed = act_ok & ~ref_block & {BANKS{run}};
+  assign bank_work = work_reg;
   assign keep_open = (hits_two_reg & ~(col_to_bank & {BANKS{col_cas}})) | hits_three_reg;
 
 endmodule

@@ -35,6 +35,7 @@ module lh_sched_rq #(
     output reg                          cas_aged,
     output wire                         act_found,
     output reg  [`LH_A_W-1:0]           act_addr,
+    output reg  [1:0]                   act_port,
     output wire [DEPTH-1:0]             entry_valid,
     output wire [DEPTH-1:0]             entry_hit,
     output wire [DEPTH-1:0]             entry_aged,
@@ -201,6 +202,7 @@ module lh_sched_rq #(
     cas_slot = {`LH_ROB_SLOT_W{1'b0}};
     cas_aged = 1'b0;
     act_addr = {`LH_A_W{1'b0}};
+    act_port = 2'd0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (cas_winner[i]) begin
         cas_idx = cas_idx | i[IDX_W-1:0];
@@ -211,6 +213,7 @@ module lh_sched_rq #(
       end
       if (act_winner[i]) begin
         act_addr = act_addr | addr_reg[i];
+        act_port = act_port | port_reg[i];
       end
     end
   end

@@ -44,6 +44,7 @@ module lh_sched_wq #(
     output reg                                 merge_urgent,
     output wire                                act_found,
     output reg  [`LH_A_W-1:0]                  act_addr,
+    output reg  [1:0]                          act_port,
     output wire [DEPTH-1:0]                    entry_valid,
     output wire [DEPTH-1:0]                    entry_hit,
     output wire [DEPTH-1:0]                    entry_aged,
@@ -281,6 +282,7 @@ module lh_sched_wq #(
     merge_aged = 1'b0;
     merge_urgent = 1'b0;
     act_addr = {`LH_A_W{1'b0}};
+    act_port = 2'd0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (wr_winner[i]) begin
         wr_idx = wr_idx | i[IDX_W-1:0];
@@ -298,6 +300,7 @@ module lh_sched_wq #(
       end
       if (act_winner[i]) begin
         act_addr = act_addr | addr_reg[i];
+        act_port = act_port | port_reg[i];
       end
     end
   end

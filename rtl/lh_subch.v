@@ -157,6 +157,11 @@ module lh_subch (
   wire [`LH_WQ_IDX_W-1:0] merge_slot;
   wire [`LH_LINE_W-1:0] merge_data;
   wire merge_err;
+  wire [BANKS-1:0] act_allowed;
+  wire [BANKS-1:0] bank_work;
+  wire cmd0_mit;
+  wire [1:0] cmd0_port;
+  wire mit_unused = ^{act_allowed, bank_work, cmd0_mit, cmd0_port};
 
   lh_sched u_sched (
       .clk(clk),
@@ -196,7 +201,16 @@ module lh_subch (
       .ref_sb_bank(ref_sb_bank),
       .ref_issue(ref_issue),
       .rd_block(rd_block),
+      .mit_valid(1'b0),
+      .mit_cmd({`LH_CMD_W{1'b0}}),
+      .mit_port(2'd0),
+      .bank_hold({BANKS{1'b0}}),
+      .bank_busy({BANKS{1'b0}}),
+      .act_allowed(act_allowed),
+      .bank_work(bank_work),
       .cmd0(cmd0),
+      .cmd0_mit(cmd0_mit),
+      .cmd0_port(cmd0_port),
       .cmd1(cmd1),
       .rd_tag(rd_tag),
       .wr_line_valid(wr_line_valid),
