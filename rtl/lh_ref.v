@@ -1,13 +1,6 @@
 `include "lh_defs.vh"
 
-`ifndef LH_SWEEP_REFS
-`define LH_SWEEP_REFS 8192
-`endif
-
-module lh_ref #(
-    // refreshes per bank index in one sweep of the device in normal mode, doubled in fgr mode
-    parameter SWEEP_REFS = `LH_SWEEP_REFS
-) (
+module lh_ref (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   run,
@@ -18,6 +11,7 @@ module lh_ref #(
     input  wire                   cfg_ref_sb_en,
     input  wire [            3:0] cfg_ref_postpone,
     input  wire [            3:0] cfg_ref_pullin,
+    input  wire [           15:0] cfg_rh_window,
     output wire [  `LH_RANKS-1:0] ref_due,
     output wire [  `LH_RANKS-1:0] ref_urgent,
     output wire [  `LH_RANKS-1:0] ref_pull_ok,
@@ -31,12 +25,9 @@ module lh_ref #(
   localparam BOUND_W = 4;
   localparam BALANCE_W = 6;
   localparam INDEX_W = 2;
-  localparam INDEXES = 4;
-  localparam COUNT_W = $clog2(2 * SWEEP_REFS);
+  localparam WINDOW_W = 17;
 
   localparam signed [BALANCE_W-1:0] BALANCE_MAX = {1'b0, {(BALANCE_W - 1) {1'b1}}};
-  localparam [COUNT_W-1:0] LAST_NORMAL = SWEEP_REFS - 1;
-  localparam [COUNT_W-1:0] LAST_FGR = 2 * SWEEP_REFS - 1;
   localparam [INDEX_W-1:0] LAST_INDEX = {INDEX_W{1'b1}};
 
   // interval scaled by the temperature rate
@@ -47,11 +38,11 @@ module lh_ref #(
   reg                   interval_end;
   wire [INTERVAL_W-1:0] interval_base;
   wire                  sb_mode;
-  wire [   COUNT_W-1:0] count_last;
+  wire [  WINDOW_W-1:0] window_last;
 
   assign interval_base = cfg_ref_fgr ? cfg_t_refi2 : cfg_t_refi;
   assign sb_mode = cfg_ref_fgr && cfg_ref_sb_en;
-  assign count_last = cfg_ref_fgr ? LAST_FGR : LAST_NORMAL;
+  assign window_last = (cfg_ref_fgr ? {cfg_rh_window, 1'b0} : {1'b0, cfg_rh_window}) - 1'b1;
 
   always @(*) begin
     case (rate)
@@ -83,21 +74,18 @@ module lh_ref #(
     end
   end
 
-  // per-rank credit, bank index and sweep count
+  // per-rank credit, bank index and window count
   genvar r;
-  genvar b;
   generate
     for (r = 0; r < `LH_RANKS; r = r + 1) begin : g_rank
       reg signed  [BALANCE_W-1:0] balance_reg;
       reg signed  [BALANCE_W-1:0] balance_next;
       reg         [  INDEX_W-1:0] sb_bank_reg;
       reg         [  INDEX_W-1:0] sb_bank_next;
-      reg         [  INDEXES-1:0] swept_reg;
-      reg         [  INDEXES-1:0] swept_next;
+      reg         [ WINDOW_W-1:0] window_count_reg;
+      reg         [ WINDOW_W-1:0] window_count_next;
       reg                         window_tick_reg;
-      reg                         window_tick_next;
-      wire        [  INDEXES-1:0] index_refreshed;
-      wire        [  INDEXES-1:0] index_wrapped;
+      wire                        window_end;
       wire                        refresh_done;
       wire signed [BALANCE_W-1:0] postpone;
       wire signed [BALANCE_W-1:0] pullin;
@@ -144,41 +132,26 @@ module lh_ref #(
       assign ref_sb[r] = sb_mode;
       assign ref_sb_bank[r*INDEX_W+:INDEX_W] = sb_mode ? sb_bank_reg : {INDEX_W{1'b0}};
 
-      // refreshes received by each bank index, wrapping once per sweep
-      for (b = 0; b < INDEXES; b = b + 1) begin : g_index
-        reg [COUNT_W-1:0] count_reg;
+      // a window ends after cfg_rh_window refreshes, twice that in fgr mode
+      assign window_end = run && refresh_done && (window_count_reg >= window_last);
 
-        assign index_refreshed[b] = ref_issue[r] && (!sb_mode || (sb_bank_reg == b));
-        assign index_wrapped[b]   = index_refreshed[b] && (count_reg >= count_last);
-
-        always @(posedge clk) begin
-          if (!rst_n || !run) begin
-            count_reg <= {COUNT_W{1'b0}};
-          end else if (index_wrapped[b]) begin
-            count_reg <= {COUNT_W{1'b0}};
-          end else if (index_refreshed[b]) begin
-            count_reg <= count_reg + 1'b1;
-          end
-        end
-      end
-
-      // a window ends once every bank index has wrapped
       always @(*) begin
-        window_tick_next = run && ((swept_reg | index_wrapped) == {INDEXES{1'b1}});
-        if (!run || window_tick_next) begin
-          swept_next = {INDEXES{1'b0}};
+        if (!run || window_end) begin
+          window_count_next = {WINDOW_W{1'b0}};
+        end else if (refresh_done) begin
+          window_count_next = window_count_reg + 1'b1;
         end else begin
-          swept_next = swept_reg | index_wrapped;
+          window_count_next = window_count_reg;
         end
       end
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          swept_reg       <= {INDEXES{1'b0}};
-          window_tick_reg <= 1'b0;
+          window_count_reg <= {WINDOW_W{1'b0}};
+          window_tick_reg  <= 1'b0;
         end else begin
-          swept_reg       <= swept_next;
-          window_tick_reg <= window_tick_next;
+          window_count_reg <= window_count_next;
+          window_tick_reg  <= window_end;
         end
       end
 
