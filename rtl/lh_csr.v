@@ -18,6 +18,15 @@ module lh_csr (
     input  wire [     `LH_SUBCH-1:0] ecc_ce_event,
     input  wire [     `LH_SUBCH-1:0] ecc_ue_event,
     input  wire [     `LH_SUBCH-1:0] phy_err_event,
+    input  wire [     `LH_SUBCH-1:0] rh_ev_to_heavy,
+    input  wire [     `LH_SUBCH-1:0] rh_ev_heavy_window,
+    input  wire [     `LH_SUBCH-1:0] rh_ev_to_light,
+    input  wire [     `LH_SUBCH-1:0] rh_ev_parity_err,
+    input  wire [     `LH_SUBCH-1:0] mit_ev_count,
+    input  wire [     `LH_SUBCH-1:0] mit_ev_sample,
+    input  wire [     `LH_SUBCH-1:0] mit_ev_stall,
+    input  wire [     `LH_SUBCH-1:0] mit_charge_valid,
+    input  wire [   2*`LH_SUBCH-1:0] mit_charge_port,
     output wire                      ctrl_enable,
     output wire                      apply_pending,
     output wire                      irq,
@@ -60,7 +69,18 @@ module lh_csr (
     output wire [              15:0] cfg_page_idle_close,
     output wire [              31:0] cfg_qos_map,
     output wire [              15:0] cfg_throttle_interval,
-    output wire [               3:0] cfg_throttle_force
+    output wire [               3:0] cfg_throttle_force,
+    output wire [               1:0] cfg_rh_radius,
+    output wire [              12:0] cfg_rh_t,
+    output wire [              12:0] cfg_rh_l,
+    output wire [              15:0] cfg_rh_prob,
+    output wire [              31:0] cfg_rh_seed,
+    output wire [              15:0] cfg_rh_window,
+    output wire                      rh_lfsr_load,
+    output wire                      rh_fail_closed,
+    output wire                      rh_clear_all,
+    output wire [     `LH_SUBCH-1:0] rh_inject_parity,
+    output wire [     `LH_PORTS-1:0] rh_throttle
 );
 
   localparam SUBCH = `LH_SUBCH;
@@ -143,7 +163,9 @@ module lh_csr (
   localparam IRQ_PHY_ERR0 = 2;
   localparam IRQ_PHY_ERR1 = 3;
   localparam IRQ_APPLY_REFUSED = 4;
-  localparam IRQ_W = 5;
+  localparam IRQ_RH = 8;
+  localparam IRQ_W = 12;
+  localparam [IRQ_W-1:0] IRQ_USED = 12'hF1F;
 
   // status bits
   localparam ST_INIT_DONE0 = 0;
@@ -311,6 +333,54 @@ module lh_csr (
   assign write_qos_map = write_en && (word_addr == `LH_REG_QOS_MAP);
   assign write_throttle = write_en && (word_addr == `LH_REG_THROTTLE);
 
+  // tracker, mitigation and metering registers
+  wire rh_hit;
+  wire rh_read_only;
+  wire rh_lockable;
+  wire [31:0] rh_rdata;
+  wire rh_apply_refused;
+  wire [3:0] rh_irq_set;
+  wire map_applied = map_apply_reg && map_shadow_valid;
+  wire fgr_changed = timing_apply_reg && timing_shadow_valid &&
+      (timing_shadow_next[TM_FGR] != timing_active_reg[TM_FGR]);
+
+  lh_csr_rh u_rh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_addr(word_addr),
+      .reg_write(write_en),
+      .reg_wdata(s_apb_pwdata),
+      .reg_hit(rh_hit),
+      .reg_read_only(rh_read_only),
+      .reg_lockable(rh_lockable),
+      .reg_rdata(rh_rdata),
+      .apply(write_apply && s_apb_pwdata[2]),
+      .map_applied(map_applied),
+      .fgr_changed(fgr_changed),
+      .ev_to_heavy(rh_ev_to_heavy),
+      .ev_heavy_window(rh_ev_heavy_window),
+      .ev_to_light(rh_ev_to_light),
+      .ev_parity_err(rh_ev_parity_err),
+      .ev_mit_count(mit_ev_count),
+      .ev_mit_sample(mit_ev_sample),
+      .ev_stall(mit_ev_stall),
+      .charge_valid(mit_charge_valid),
+      .charge_port(mit_charge_port),
+      .cfg_radius(cfg_rh_radius),
+      .cfg_t(cfg_rh_t),
+      .cfg_l(cfg_rh_l),
+      .cfg_prob(cfg_rh_prob),
+      .cfg_seed(cfg_rh_seed),
+      .cfg_window(cfg_rh_window),
+      .lfsr_load(rh_lfsr_load),
+      .fail_closed(rh_fail_closed),
+      .clear_all(rh_clear_all),
+      .inject_parity(rh_inject_parity),
+      .throttle(rh_throttle),
+      .apply_refused(rh_apply_refused),
+      .irq_set(rh_irq_set)
+  );
+
   // address decode and read data
   always @(*) begin
     read_data = 32'd0;
@@ -416,7 +486,12 @@ module lh_csr (
         read_data[15:0]  = throttle_interval_reg;
         read_data[19:16] = throttle_force_reg;
       end
-      default: reg_mapped = 1'b0;
+      default: begin
+        reg_mapped = rh_hit;
+        reg_read_only = rh_read_only;
+        reg_lockable = rh_lockable;
+        read_data = rh_rdata;
+      end
     endcase
   end
 
@@ -425,7 +500,7 @@ module lh_csr (
     if (!rst_n) begin
       ctrl_enable_reg <= 1'b0;
       lock_reg <= 1'b0;
-      irq_mask_reg <= {IRQ_W{1'b1}};
+      irq_mask_reg <= IRQ_USED;
     end else begin
       if (write_ctrl) begin
         ctrl_enable_reg <= s_apb_pwdata[0];
@@ -434,7 +509,7 @@ module lh_csr (
         lock_reg <= 1'b1;
       end
       if (write_irq_mask) begin
-        irq_mask_reg <= s_apb_pwdata[IRQ_W-1:0];
+        irq_mask_reg <= s_apb_pwdata[IRQ_W-1:0] & IRQ_USED;
       end
     end
   end
@@ -618,7 +693,9 @@ module lh_csr (
   assign irq_set[IRQ_ECC_UE] = |ecc_ue_event;
   assign irq_set[IRQ_PHY_ERR0] = phy_err_pair[0];
   assign irq_set[IRQ_PHY_ERR1] = phy_err_pair[1];
-  assign irq_set[IRQ_APPLY_REFUSED] = map_refuse || timing_refuse;
+  assign irq_set[IRQ_APPLY_REFUSED] = map_refuse || timing_refuse || rh_apply_refused;
+  assign irq_set[IRQ_RH-1:IRQ_APPLY_REFUSED+1] = {(IRQ_RH - IRQ_APPLY_REFUSED - 1) {1'b0}};
+  assign irq_set[IRQ_RH+:4] = rh_irq_set;
 
   always @(*) begin
     irq_status_next = irq_status_reg;

@@ -37,6 +37,17 @@ module lh_subch (
     input  wire [5:0]                          cfg_port_cap_wr,
     input  wire [1:0]                          cfg_page_policy,
     input  wire [15:0]                         cfg_page_idle_close,
+    input  wire [4:0]                          cfg_map_row_bits,
+    input  wire [1:0]                          cfg_rh_radius,
+    input  wire [12:0]                         cfg_rh_t,
+    input  wire [12:0]                         cfg_rh_l,
+    input  wire [15:0]                         cfg_rh_prob,
+    input  wire [31:0]                         cfg_rh_seed,
+    input  wire [15:0]                         cfg_rh_window,
+    input  wire                                rh_lfsr_load,
+    input  wire                                rh_fail_closed,
+    input  wire                                rh_clear_all,
+    input  wire                                rh_inject_parity,
     input  wire [1:0]                          rate,
     input  wire [`LH_PORTS-1:0]                rd_voq_valid,
     input  wire [`LH_PORTS*`LH_RQ_W-1:0]       rd_voq_req,
@@ -67,11 +78,21 @@ module lh_subch (
     output wire                                idle,
     output wire                                ecc_ce_event,
     output wire                                ecc_ue_event,
-    output wire                                phy_err_event
+    output wire                                phy_err_event,
+    output wire                                rh_ev_to_heavy,
+    output wire                                rh_ev_heavy_window,
+    output wire                                rh_ev_to_light,
+    output wire                                rh_ev_parity_err,
+    output wire                                mit_ev_count,
+    output wire                                mit_ev_sample,
+    output wire                                mit_ev_stall,
+    output wire                                mit_charge_valid,
+    output wire [1:0]                          mit_charge_port
 );
 
   localparam RANKS = `LH_RANKS;
   localparam BANKS = `LH_RANKS * `LH_BANKS;
+  localparam BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2;
 
   // bank timing
   wire [`LH_CMD_W-1:0] cmd0;
@@ -126,7 +147,7 @@ module lh_subch (
   wire [RANKS-1:0] ref_sb;
   wire [RANKS*2-1:0] ref_sb_bank;
   wire [RANKS-1:0] ref_issue;
-  wire [RANKS-1:0] window_tick_unused;
+  wire [RANKS-1:0] window_tick;
 
   lh_ref u_ref (
       .clk(clk),
@@ -139,13 +160,14 @@ module lh_subch (
       .cfg_ref_sb_en(cfg_ref_sb_en),
       .cfg_ref_postpone(cfg_ref_postpone),
       .cfg_ref_pullin(cfg_ref_pullin),
+      .cfg_rh_window(cfg_rh_window),
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
       .ref_pull_ok(ref_pull_ok),
       .ref_sb(ref_sb),
       .ref_sb_bank(ref_sb_bank),
       .ref_issue(ref_issue),
-      .window_tick(window_tick_unused)
+      .window_tick(window_tick)
   );
 
   // scheduler
@@ -161,7 +183,12 @@ module lh_subch (
   wire [BANKS-1:0] bank_work;
   wire cmd0_mit;
   wire [1:0] cmd0_port;
-  wire mit_unused = ^{act_allowed, bank_work, cmd0_mit, cmd0_port};
+  wire mit_valid;
+  wire [`LH_CMD_W-1:0] mit_cmd;
+  wire [1:0] mit_port;
+  wire [BANKS-1:0] bank_hold;
+  wire [BANKS-1:0] bank_busy;
+  wire sched_idle;
 
   lh_sched u_sched (
       .clk(clk),
@@ -201,11 +228,11 @@ module lh_subch (
       .ref_sb_bank(ref_sb_bank),
       .ref_issue(ref_issue),
       .rd_block(rd_block),
-      .mit_valid(1'b0),
-      .mit_cmd({`LH_CMD_W{1'b0}}),
-      .mit_port(2'd0),
-      .bank_hold({BANKS{1'b0}}),
-      .bank_busy({BANKS{1'b0}}),
+      .mit_valid(mit_valid),
+      .mit_cmd(mit_cmd),
+      .mit_port(mit_port),
+      .bank_hold(bank_hold),
+      .bank_busy(bank_busy),
       .act_allowed(act_allowed),
       .bank_work(bank_work),
       .cmd0(cmd0),
@@ -223,8 +250,101 @@ module lh_subch (
       .wdone_port(wdone_port),
       .wdone_tag(wdone_tag),
       .wdone_err(wdone_err),
-      .idle(idle)
+      .idle(sched_idle)
   );
+
+  // tracker input from the issue register, sub-bank from the top two bits of the configured row
+  wire [`LH_ROW_W-1:0] act_row = cmd0[`LH_C_ROW+:`LH_ROW_W];
+  reg [`LH_SB_W-1:0] act_sub_bank;
+  reg [`LH_A_W-1:0] act_addr;
+
+  always @(*) begin
+    case (cfg_map_row_bits)
+      5'd12: act_sub_bank = act_row[11:10];
+      5'd13: act_sub_bank = act_row[12:11];
+      5'd14: act_sub_bank = act_row[13:12];
+      5'd15: act_sub_bank = act_row[14:13];
+      5'd16: act_sub_bank = act_row[15:14];
+      default: act_sub_bank = {`LH_SB_W{1'b0}};
+    endcase
+    act_addr = {`LH_A_W{1'b0}};
+    act_addr[`LH_A_ROW+:`LH_ROW_W] = act_row;
+    act_addr[`LH_A_SB+:`LH_SB_W] = act_sub_bank;
+    act_addr[`LH_A_BANK+:`LH_BANK_W] = cmd0[`LH_C_BANK+:`LH_BANK_W];
+    act_addr[`LH_A_BG+:`LH_BGF_W] = cmd0[`LH_C_BG+:`LH_BGF_W];
+    act_addr[`LH_A_RANK] = cmd0[`LH_C_RANK];
+  end
+
+  // tracker and mitigation
+  wire trig_valid;
+  wire [BANK_IDX_W-1:0] trig_bank;
+  wire [`LH_ROW_W-1:0] trig_row;
+  wire trig_widen;
+  wire trig_sample;
+  wire [1:0] trig_port;
+  wire rh_idle;
+  wire mit_idle;
+
+  lh_rh u_rh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_row_bits(cfg_map_row_bits),
+      .cfg_rh_t(cfg_rh_t),
+      .cfg_rh_l(cfg_rh_l),
+      .cfg_rh_prob(cfg_rh_prob),
+      .cfg_rh_seed(cfg_rh_seed),
+      .lfsr_load(rh_lfsr_load),
+      .fail_closed(rh_fail_closed),
+      .clear_all(rh_clear_all),
+      .window_tick(window_tick),
+      .inject_parity(rh_inject_parity),
+      .act_valid(cmd0[`LH_C_OP+:4] == `LH_OP_ACT),
+      .act_addr(act_addr),
+      .act_mit(cmd0_mit),
+      .act_port(cmd0_port),
+      .trig_valid(trig_valid),
+      .trig_bank(trig_bank),
+      .trig_row(trig_row),
+      .trig_widen(trig_widen),
+      .trig_sample(trig_sample),
+      .trig_port(trig_port),
+      .ev_to_heavy(rh_ev_to_heavy),
+      .ev_heavy_window(rh_ev_heavy_window),
+      .ev_to_light(rh_ev_to_light),
+      .ev_parity_err(rh_ev_parity_err),
+      .idle(rh_idle)
+  );
+
+  lh_mit u_mit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_row_bits(cfg_map_row_bits),
+      .cfg_radius(cfg_rh_radius),
+      .trig_valid(trig_valid),
+      .trig_bank(trig_bank),
+      .trig_row(trig_row),
+      .trig_widen(trig_widen),
+      .trig_sample(trig_sample),
+      .trig_port(trig_port),
+      .cmd0(cmd0),
+      .cmd0_mit(cmd0_mit),
+      .bank_open(bank_open),
+      .act_allowed(act_allowed),
+      .bank_work(bank_work),
+      .mit_valid(mit_valid),
+      .mit_cmd(mit_cmd),
+      .mit_port(mit_port),
+      .bank_hold(bank_hold),
+      .bank_busy(bank_busy),
+      .charge_valid(mit_charge_valid),
+      .charge_port(mit_charge_port),
+      .ev_mit_count(mit_ev_count),
+      .ev_mit_sample(mit_ev_sample),
+      .ev_stall(mit_ev_stall),
+      .idle(mit_idle)
+  );
+
+  assign idle = sched_idle & rh_idle & mit_idle;
 
   // phy interface and ecc
   wire enc_valid;

@@ -9,6 +9,7 @@ rtl/lh_axi_wr.v
 rtl/lh_bank.v
 rtl/lh_bank_timer.v
 rtl/lh_csr.v
+rtl/lh_csr_rh.v
 rtl/lh_ecc.v
 rtl/lh_ecc_dec.v
 rtl/lh_ecc_enc.v
@@ -18,6 +19,9 @@ rtl/lh_mit.v
 rtl/lh_phy.v
 rtl/lh_ram_1r1w.v
 rtl/lh_ref.v
+rtl/lh_rh.v
+rtl/lh_rh_lfsr.v
+rtl/lh_rh_update.v
 rtl/lh_sched.v
 rtl/lh_sched_age.v
 rtl/lh_sched_arb.v

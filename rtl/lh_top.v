@@ -344,6 +344,17 @@ module lh_top (
   wire [31:0] cfg_qos_map;
   wire [15:0] cfg_throttle_interval;
   wire [3:0] cfg_throttle_force;
+  wire [1:0] cfg_rh_radius;
+  wire [12:0] cfg_rh_t;
+  wire [12:0] cfg_rh_l;
+  wire [15:0] cfg_rh_prob;
+  wire [31:0] cfg_rh_seed;
+  wire [15:0] cfg_rh_window;
+  wire rh_lfsr_load;
+  wire rh_fail_closed;
+  wire rh_clear_all;
+  wire [SUBCH-1:0] rh_inject_parity;
+  wire [PORTS-1:0] rh_throttle;
   wire ctrl_enable;
   wire apply_pending;
   wire quiescent;
@@ -398,6 +409,15 @@ module lh_top (
   wire [SUBCH-1:0] ecc_ce_event;
   wire [SUBCH-1:0] ecc_ue_event;
   wire [SUBCH-1:0] phy_err_event;
+  wire [SUBCH-1:0] rh_ev_to_heavy;
+  wire [SUBCH-1:0] rh_ev_heavy_window;
+  wire [SUBCH-1:0] rh_ev_to_light;
+  wire [SUBCH-1:0] rh_ev_parity_err;
+  wire [SUBCH-1:0] mit_ev_count;
+  wire [SUBCH-1:0] mit_ev_sample;
+  wire [SUBCH-1:0] mit_ev_stall;
+  wire [SUBCH-1:0] mit_charge_valid;
+  wire [SUBCH*2-1:0] mit_charge_port;
 
   // phy ports packed by subchannel
   wire [SUBCH*`LH_CMD_W-1:0]   phy_cmd0;
@@ -459,6 +479,15 @@ module lh_top (
       .ecc_ce_event     (ecc_ce_event),
       .ecc_ue_event     (ecc_ue_event),
       .phy_err_event    (phy_err_event),
+      .rh_ev_to_heavy   (rh_ev_to_heavy),
+      .rh_ev_heavy_window(rh_ev_heavy_window),
+      .rh_ev_to_light   (rh_ev_to_light),
+      .rh_ev_parity_err (rh_ev_parity_err),
+      .mit_ev_count     (mit_ev_count),
+      .mit_ev_sample    (mit_ev_sample),
+      .mit_ev_stall     (mit_ev_stall),
+      .mit_charge_valid (mit_charge_valid),
+      .mit_charge_port  (mit_charge_port),
       .ctrl_enable      (ctrl_enable),
       .apply_pending    (apply_pending),
       .cfg_map_row_bits    (cfg_map_row_bits),
@@ -501,6 +530,17 @@ module lh_top (
       .cfg_qos_map         (cfg_qos_map),
       .cfg_throttle_interval(cfg_throttle_interval),
       .cfg_throttle_force  (cfg_throttle_force),
+      .cfg_rh_radius       (cfg_rh_radius),
+      .cfg_rh_t            (cfg_rh_t),
+      .cfg_rh_l            (cfg_rh_l),
+      .cfg_rh_prob         (cfg_rh_prob),
+      .cfg_rh_seed         (cfg_rh_seed),
+      .cfg_rh_window       (cfg_rh_window),
+      .rh_lfsr_load        (rh_lfsr_load),
+      .rh_fail_closed      (rh_fail_closed),
+      .rh_clear_all        (rh_clear_all),
+      .rh_inject_parity    (rh_inject_parity),
+      .rh_throttle         (rh_throttle),
       .irq              (irq)
   );
 
@@ -569,7 +609,7 @@ module lh_top (
         .s_axi_rready  (axi_rready[port]),
         .port_enable          (port_enable),
           .cfg_qos_map          (cfg_qos_map),
-          .throttle             (cfg_throttle_force[port]),
+          .throttle             (cfg_throttle_force[port] | rh_throttle[port]),
           .cfg_throttle_interval(cfg_throttle_interval),
           .map_valid            (map_valid[port*2+:2]),
           .map_line             (map_line[port*2*`LH_LINE_ADDR_W+:2*`LH_LINE_ADDR_W]),
@@ -613,6 +653,9 @@ module lh_top (
     end
 
     for (sub = 0; sub < SUBCH; sub = sub + 1) begin : g_sub
+      // the second subchannel's lfsr starts from the seed rotated by half a word
+      wire [31:0] rh_seed = (sub == 0) ? cfg_rh_seed : {cfg_rh_seed[15:0], cfg_rh_seed[31:16]};
+
       lh_subch u_subch (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -650,6 +693,17 @@ module lh_top (
           .cfg_port_cap_wr     (cfg_port_cap_wr),
           .cfg_page_policy     (cfg_page_policy),
           .cfg_page_idle_close (cfg_page_idle_close),
+          .cfg_map_row_bits    (cfg_map_row_bits),
+          .cfg_rh_radius       (cfg_rh_radius),
+          .cfg_rh_t            (cfg_rh_t),
+          .cfg_rh_l            (cfg_rh_l),
+          .cfg_rh_prob         (cfg_rh_prob),
+          .cfg_rh_seed         (rh_seed),
+          .cfg_rh_window       (cfg_rh_window),
+          .rh_lfsr_load        (rh_lfsr_load),
+          .rh_fail_closed      (rh_fail_closed),
+          .rh_clear_all        (rh_clear_all),
+          .rh_inject_parity    (rh_inject_parity[sub]),
           .rate             (rate),
           .rd_voq_valid     (sub_rd_voq_valid[sub*PORTS+:PORTS]),
           .rd_voq_req       (sub_rd_voq_req[sub*PORTS*RQ_W+:PORTS*RQ_W]),
@@ -680,7 +734,16 @@ module lh_top (
           .idle             (sub_idle[sub]),
           .ecc_ce_event     (ecc_ce_event[sub]),
           .ecc_ue_event     (ecc_ue_event[sub]),
-          .phy_err_event    (phy_err_event[sub])
+          .phy_err_event    (phy_err_event[sub]),
+          .rh_ev_to_heavy   (rh_ev_to_heavy[sub]),
+          .rh_ev_heavy_window(rh_ev_heavy_window[sub]),
+          .rh_ev_to_light   (rh_ev_to_light[sub]),
+          .rh_ev_parity_err (rh_ev_parity_err[sub]),
+          .mit_ev_count     (mit_ev_count[sub]),
+          .mit_ev_sample    (mit_ev_sample[sub]),
+          .mit_ev_stall     (mit_ev_stall[sub]),
+          .mit_charge_valid (mit_charge_valid[sub]),
+          .mit_charge_port  (mit_charge_port[sub*2+:2])
       );
     end
   endgenerate

@@ -55,10 +55,30 @@
 #define LH_REG_QOS_MAP 0x118u
 #define LH_REG_THROTTLE 0x11Cu
 
+#define LH_REG_RH_CFG 0x140u
+#define LH_REG_RH_THRESH 0x144u
+#define LH_REG_RH_PROB 0x148u
+#define LH_REG_RH_SEED 0x14Cu
+#define LH_REG_RH_WINDOW 0x150u
+#define LH_REG_METER_IVL 0x154u
+#define LH_REG_METER_BUDGET 0x158u
+#define LH_REG_RH_STATUS 0x160u
+#define LH_REG_RH_INJECT 0x164u
+#define LH_REG_RH_MIT_COUNT 0x180u
+#define LH_REG_RH_MIT_SAMPLE 0x184u
+#define LH_REG_RH_MIT_ACTS 0x188u
+#define LH_REG_RH_TO_HEAVY 0x18Cu
+#define LH_REG_RH_HEAVY_WINDOWS 0x190u
+#define LH_REG_RH_TO_LIGHT 0x194u
+#define LH_REG_RH_ACT_STALLS 0x198u
+#define LH_REG_RH_THROTTLES 0x19Cu
+#define LH_REG_RH_PARITY_ERRS 0x1A0u
+
 /* field helpers */
 #define LH_CTRL_ENABLE (1u << 0)
 #define LH_APPLY_MAP (1u << 0)
 #define LH_APPLY_TIMING (1u << 1)
+#define LH_APPLY_TRACKER (1u << 2)
 #define LH_LOCK_LOCK (1u << 0)
 
 #define LH_STATUS_INIT_DONE0 (1u << 0)
@@ -75,7 +95,11 @@
 #define LH_IRQ_PHY_ERR0 (1u << 2)
 #define LH_IRQ_PHY_ERR1 (1u << 3)
 #define LH_IRQ_APPLY_REFUSED (1u << 4)
-#define LH_IRQ_ALL 0x1Fu
+#define LH_IRQ_RH_HEAVY (1u << 8)
+#define LH_IRQ_RH_FAIL_CLOSED (1u << 9)
+#define LH_IRQ_RH_PARITY (1u << 10)
+#define LH_IRQ_THROTTLE (1u << 11)
+#define LH_IRQ_ALL 0xF1Fu
 
 #define LH_MAP_CFG_ROW_BITS(v) ((v) & 0x1Fu)
 #define LH_MAP_CFG_TWO_RANKS (1u << 8)
@@ -90,6 +114,15 @@
 #define LH_PORT_CAP(rd, wr) (((rd) & 0x7Fu) | (((wr) & 0x3Fu) << 8))
 #define LH_PAGE(policy, idle) (((policy) & 0x3u) | (((idle) & 0xFFFFu) << 16))
 #define LH_THROTTLE(interval, force) (((interval) & 0xFFFFu) | (((force) & 0xFu) << 16))
+
+#define LH_RH_CFG_RADIUS(v) ((v) & 0x3u)
+#define LH_RH_THRESH(t, l) (((t) & 0x1FFFu) | (((l) & 0x1FFFu) << 16))
+#define LH_RH_STATUS_FAIL_CLOSED (1u << 0)
+#define LH_RH_STATUS_TRACKER_REFUSED (1u << 1)
+#define LH_RH_STATUS_THROTTLED(v) (((v) >> 4) & 0xFu)
+#define LH_RH_INJECT_CFG_PARITY (1u << 0)
+#define LH_RH_INJECT_WORD_PARITY0 (1u << 1)
+#define LH_RH_INJECT_WORD_PARITY1 (1u << 2)
 
 #define LH_VERSION_VALUE 0x00010000u
 
