@@ -1,0 +1,162 @@
+`include "lh_defs.vh"
+
+module lh_mit_chk #(
+    parameter int RANKS = `LH_RANKS,
+    parameter int BANKS = RANKS * `LH_BANKS,
+    parameter int BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2,
+    parameter int DEPTH = `LH_MIT_DEPTH
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [           4:0] cfg_row_bits,
+    input logic [ `LH_CMD_W-1:0] cmd0,
+    input logic                  cmd0_mit,
+    input logic [ `LH_CMD_W-1:0] cmd1,
+    input logic [     BANKS-1:0] bank_hold,
+    input logic [     BANKS-1:0] bank_busy,
+    input logic                  trig_valid,
+    input logic [BANK_IDX_W-1:0] trig_bank,
+    input logic [ `LH_ROW_W-1:0] trig_row,
+    input logic                  trig_widen,
+    input logic [   BANKS*3-1:0] queue_count,
+    input logic                  mit_idle
+);
+
+  // issue-register decode
+  wire [3:0] row_op = cmd0[`LH_C_OP+:4];
+  wire [3:0] col_op = cmd1[`LH_C_OP+:4];
+  wire row_act = (row_op == `LH_OP_ACT);
+  wire col_cas = (col_op >= `LH_OP_RD) && (col_op <= `LH_OP_WRA);
+  wire [5:0] row_wide = {cmd0[`LH_C_RANK], cmd0[`LH_C_BG+:3], cmd0[`LH_C_BANK+:2]};
+  wire [5:0] col_wide = {cmd1[`LH_C_RANK], cmd1[`LH_C_BG+:3], cmd1[`LH_C_BANK+:2]};
+  wire [BANK_IDX_W-1:0] row_bank = row_wide[BANK_IDX_W-1:0];
+  wire [BANK_IDX_W-1:0] col_bank = col_wide[BANK_IDX_W-1:0];
+  wire [`LH_ROW_W-1:0] row_row = cmd0[`LH_C_ROW+:`LH_ROW_W];
+
+  // the ACT three cycles back raised this cycle's trigger
+  logic [2:0] act_hist;
+  logic [2:0] mit_hist;
+  logic [BANK_IDX_W-1:0] bank_hist[3];
+  logic [`LH_ROW_W-1:0] row_hist[3];
+  logic reset_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_hist <= '0;
+      mit_hist <= '0;
+      reset_done <= 1'b0;
+    end else begin
+      act_hist <= {act_hist[1:0], row_act};
+      mit_hist <= {mit_hist[1:0], row_act && cmd0_mit};
+      reset_done <= 1'b1;
+    end
+    bank_hist[0] <= row_bank;
+    bank_hist[1] <= bank_hist[0];
+    bank_hist[2] <= bank_hist[1];
+    row_hist[0] <= row_row;
+    row_hist[1] <= row_hist[0];
+    row_hist[2] <= row_hist[1];
+  end
+
+  a_trig_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                   trig_valid |-> act_hist[2] && (trig_bank == bank_hist[2]) && (trig_row == row_hist[2]) &&
+                   (trig_widen == mit_hist[2]))
+  else $error("lh_mit_chk: trigger does not match the ACT three cycles earlier");
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) mit_idle |-> (queue_count == '0))
+  else $error("lh_mit_chk: idle with a queued entry");
+
+  // per bank: room, stall rule, busy masking and victim order
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    localparam logic [BANK_IDX_W-1:0] BANK_INDEX = b;
+    wire [2:0] count = queue_count[b*3+:3];
+    wire demand_act = row_act && !cmd0_mit && (row_bank == BANK_INDEX);
+    wire mit_act = row_act && cmd0_mit && (row_bank == BANK_INDEX);
+    wire trig_here = trig_valid && (trig_bank == BANK_INDEX);
+
+    // demand ACTs to the bank in the issue register over the last four cycles
+    logic [3:0] demand_hist;
+    logic [2:0] in_flight;
+    always_ff @(posedge clk) begin
+      if (!rst_n) demand_hist <= '0;
+      else demand_hist <= {demand_hist[2:0], demand_act};
+    end
+    assign in_flight = 3'(demand_hist[0]) + 3'(demand_hist[1]) + 3'(demand_hist[2]) + 3'(demand_hist[3]);
+
+    a_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= 3'(DEPTH))
+    else $error("lh_mit_chk: bank %0d queue holds %0d entries", b, count);
+
+    a_room :
+    assert property (@(posedge clk) disable iff (!rst_n) trig_here && !trig_widen |-> count < 3'(DEPTH))
+    else $error("lh_mit_chk: trigger of bank %0d meets a full queue", b);
+
+    a_widen_head :
+    assert property (@(posedge clk) disable iff (!rst_n) trig_here && trig_widen |-> count != 3'd0)
+    else $error("lh_mit_chk: widening trigger of bank %0d without a head entry", b);
+
+    a_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) demand_act |-> !$past(bank_hold[b]))
+    else $error("lh_mit_chk: demand ACT to held bank %0d", b);
+
+    // the hold rule worked out again from the issue register
+    a_stall_rule :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     demand_act |-> $past(count) == 3'd0 && $past(in_flight) + 3'd1 <= 3'(DEPTH))
+    else $error("lh_mit_chk: demand ACT to bank %0d breaks the stall rule", b);
+
+    a_cas_busy :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     col_cas && (col_bank == BANK_INDEX) |-> !$past(bank_busy[b]))
+    else $error("lh_mit_chk: demand CAS to mitigating bank %0d", b);
+
+    a_mit_entry :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) mit_act |-> $past(count) != 3'd0)
+    else $error("lh_mit_chk: mitigation ACT to bank %0d without an entry", b);
+
+    // victims ascend within an entry until it widens or retires
+    logic armed;
+    logic [`LH_ROW_W-1:0] last_row;
+    logic [2:0] count_q;
+    logic push_q;
+    wire retired = {1'b0, count} < {1'b0, count_q} + 4'(push_q);
+    always_ff @(posedge clk) begin
+      count_q <= count;
+      push_q <= trig_here && !trig_widen;
+      if (!rst_n) begin
+        armed <= 1'b0;
+        last_row <= '0;
+      end else begin
+        if (mit_act) begin
+          if (armed && row_row <= last_row)
+            $error("lh_mit_chk: bank %0d victim %0d after %0d", b, row_row, last_row);
+          if (32'(row_row) >= (32'd1 << cfg_row_bits))
+            $error("lh_mit_chk: bank %0d victim %0d outside the bank", b, row_row);
+          last_row <= row_row;
+          armed <= 1'b1;
+        end
+        if ((trig_here && trig_widen) || retired) armed <= 1'b0;
+      end
+    end
+  end
+
+endmodule
+
+bind lh_subch lh_mit_chk u_lh_mit_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_row_bits(cfg_map_row_bits),
+    .cmd0(cmd0),
+    .cmd0_mit(cmd0_mit),
+    .cmd1(cmd1),
+    .bank_hold(bank_hold),
+    .bank_busy(bank_busy),
+    .trig_valid(trig_valid),
+    .trig_bank(trig_bank),
+    .trig_row(trig_row),
+    .trig_widen(trig_widen),
+    .queue_count(u_mit.queue_count),
+    .mit_idle(mit_idle)
+);
