@@ -614,24 +614,40 @@ its hold rule.
 Mitigation (lh_mit)
 -------------------
 
-Each bank has a queue of four entries in flops. An entry holds the next victim
-row (low end of the range), the high end of the range, the aggressor row and a
-skip flag, the cause and the port to charge. The head entry of each bank is in
-service. A per-bank step state tracks its progress: closing the bank,
-waiting to activate the next victim, and waiting to precharge it.
+Each bank has a queue of four entries in flops, with the head in entry 0 and
+later entries shifting down when it retires. An entry holds the next victim
+row (the low end of its range), the high end, the aggressor row, the skip flag
+and the port to charge. A new entry starts at the lowest victim, stepping over
+the aggressor when it is row 0. Each mitigation ACT of the head moves its low
+end to the next row, stepping over the aggressor while the skip flag is set.
+A widening trigger lowers the low end and raises the high end to cover the
+new row's victims, and clears the skip flag when they include the aggressor.
+The range is exhausted when its low end passes its high end.
 
-``lh_mit`` keeps its own record of the ACTs whose triggers have not yet
-reached its queue (the issue register and the three cycles before it), with
-their bank and kind. A
-bank is held for demand ACT when its queue is not empty or when its free
-entries are fewer than its demand ACTs in the record plus one. A bank whose
-queue is not empty also masks demand column commands and asks the row picker
-to close it.
+The progress of a bank follows from its readiness. While the head has a
+victim left, the bank is offered for ACT whenever ``act_allowed`` is set,
+which needs the bank closed and its timers met. ``bank_busy`` is one of the
+closing logic's reasons to close a bank, so the bank that a victim ACT opened,
+or that was open when the entry arrived, is precharged by the closing logic
+as soon as ``pre_ok`` and the closing bit allow. The head retires when its
+range is exhausted, the bank is closed and none of its own ACTs is in the
+issue register or the two stages after it, and no trigger of its own arrives
+in that cycle.
 
-Every cycle ``lh_mit`` offers at most one row command, chosen round robin over
-the banks whose next step is ready by the registered readiness that the row
-picker uses (``act_allowed``, ``pre_ok`` and the issue-register masks). The
-row picker takes it after a refresh at its bound and before demand.
+``lh_mit`` keeps its own record of the demand and mitigation ACTs whose
+triggers have not yet reached its queue (the issue register and the three
+cycles before it), by bank. A bank is held for demand ACT when its queue is
+not empty or when its free entries are fewer than its demand ACTs in the
+record plus one. A bank whose queue is not empty also masks demand column
+commands and asks the closing logic to close it.
+
+Every cycle ``lh_mit`` offers at most one ACT, for the first bank after the
+last one served, in round-robin order, whose head has a victim left and whose
+``act_allowed`` is set. The offer is made from the queue flops and the
+registered readiness, and the row picker takes it after a refresh at its bound
+and the precharge-all for it, and ahead of every demand command. The port of
+an issued mitigation ACT is the port of the offer that the picker took, which
+``lh_mit`` keeps for one cycle.
 
 ========================  =====  ===========  ==================================
 port                      dir    width        meaning
@@ -643,18 +659,17 @@ trig_*                    in     -            from ``lh_rh``
 cmd0                      in     36           issue register, row slot
 cmd0_mit                  in     1            the row command came from here
 bank_open                 in     BANKS        from ``lh_bank``
-bank_row                  in     BANKS x 16
 act_allowed               in     BANKS        ACT readiness with refresh block
-pre_ok                    in     BANKS
-mit_valid                 out    1            a row command is offered
+bank_work                 in     BANKS        the bank has queued demand work
+mit_valid                 out    1            an ACT is offered
 mit_cmd                   out    36           its command word
 mit_port                  out    2            port charged (for ``act_port``)
 bank_hold                 out    BANKS        no demand ACT
 bank_busy                 out    BANKS        no demand CAS, close if open
 charge_valid              out    1            a mitigation ACT issued
 charge_port               out    2
-ev_mit_count              out    1            entry created by a count trigger
-ev_mit_sample             out    1            entry created by a sample
+ev_mit_count              out    1            a count trigger, widening included
+ev_mit_sample             out    1            a sample trigger
 ev_stall                  out    1            a held bank had demand work
 idle                      out    1            every queue empty
 ========================  =====  ===========  ==================================
@@ -665,9 +680,21 @@ Metering and the tracker registers
 ``lh_csr_rh`` holds the tracker group's shadows and active copies, the
 validity check, the configuration parity and the fail-closed flag, the
 telemetry counters, ``RH_INJECT`` and the metering counters. It decodes its
-own offsets (0x140 to 0x1BF) behind ``lh_csr``. Metering adds the charges of
-both subchannels per port and drives each port's ``throttle`` input together
-with ``THROTTLE.FORCE``.
+own offsets (0x140 to 0x1BF) behind ``lh_csr``, which passes it its qualified
+write strobe and the APPLY.TRACKER bit and ORs in its read data, access
+errors and interrupt bits. Metering adds the charges of both subchannels per
+port and drives each port's ``throttle`` input together with
+``THROTTLE.FORCE``.
+
+The validity of the shadows is registered every cycle, because the PROB · T
+check is a multiply. The apply uses it in the cycle after the write to
+``APPLY``, so that the new configuration, ``lfsr_load`` and any ``clear_all``
+appear together in the second cycle after the write. ``clear_all`` is one
+cycle long. It is raised by a refused apply, by an accepted apply that lowers
+T, raises RADIUS or changes REFS, by the first cycle of a configuration parity
+error, by an accepted map apply, and by an accepted timing apply that changes
+``REF_CTRL.FGR``, in each case in the cycle in which the new state first shows.
+The second subchannel receives ``RH_SEED`` rotated by 16 bits.
 
 Scheduler additions
 ~~~~~~~~~~~~~~~~~~~
@@ -675,7 +702,10 @@ Scheduler additions
 The issue register carries two side bits beside ``cmd0``: whether the row
 command came from ``lh_mit`` (``cmd0_mit``) and the port charged for an ACT
 (the port of the demand entry that won the activate, or ``mit_port``). The row
-picker takes ``mit_cmd`` after a refresh at its bound. ``bank_hold`` removes a
+picker takes ``mit_cmd`` after a refresh at its bound and its precharge-all.
+The demand activates see ``act_allowed`` without the held banks, and the
+scheduler exports ``act_allowed`` and its per-bank view of queued work to
+``lh_mit``. ``bank_hold`` removes a
 bank from demand ACT, and ``bank_busy`` masks demand CAS readiness of the bank
 and adds it to the banks that the closing logic closes. ``lh_ref`` takes
 ``cfg_rh_window`` (``RH_WINDOW.REFS``) and ends a window of a rank after that
