@@ -601,7 +601,9 @@ offset   name              access  fields
 =======  ================  ======  ==============================================
 
 Every counter sums both subchannels (an event in each subchannel in one cycle
-adds 2). No tracker register holds a row address or any part of one.
+adds 2). Every trigger counts once in ``RH_MIT_COUNT`` or ``RH_MIT_SAMPLE``,
+a trigger that widens an entry included. No tracker register holds a row
+address or any part of one.
 
 ``RH_INJECT`` is an error-injection register. A write of 1 to ``CFG_PARITY``
 corrupts the stored parity of the active tracker configuration, which the
@@ -721,13 +723,13 @@ row order.
 
 Each bank has a mitigation queue of four entries. An entry holds a victim
 range (low and high row), the aggressor row R that is skipped while it lies in
-the range, the cause and the port charged. A trigger raised by a demand ACT
+the range, and the port charged. A trigger raised by a demand ACT
 takes a new entry at the tail of its bank's queue. A trigger raised by a
 mitigation ACT (of the entry in service, the head of the queue) takes no entry.
 It widens the head entry's range to include the new row's victims, and clears
 the skip when the new range includes R. Mitigation ACTs therefore never need
-room and are never stalled. The head entry retires when its range is exhausted
-and no ACT of its own is still being counted.
+room and are never stalled. The head entry retires when its range is exhausted,
+its bank is precharged and no ACT of its own is still being counted.
 
 A bank whose queue holds an entry takes no demand ACT and no demand column
 command. If it is open, it is closed as soon as its timers allow (a demand
@@ -802,7 +804,11 @@ waiting for quiescence, clears ``RH_STATUS.TRACKER_REFUSED`` and
 ``RH_STATUS.FAIL_CLOSED``, and reloads the LFSRs. An invalid configuration is
 refused: the active configuration stays, ``TRACKER_REFUSED``, ``FAIL_CLOSED``
 and ``IRQ_STATUS.APPLY_REFUSED`` and ``IRQ_STATUS.RH_FAIL_CLOSED`` are set,
-and every sub-bank of both subchannels becomes fresh HEAVY.
+and every sub-bank of both subchannels becomes fresh HEAVY. The status bits,
+the LFSR reload and the fresh HEAVY state of a refused apply or of an apply
+that lowers T, raises RADIUS or changes REFS all take effect in that second
+cycle. A configuration parity error injected by a write to ``RH_INJECT`` takes
+effect in the second cycle after that write as well.
 
 Fail-closed operation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -827,6 +833,13 @@ line request per ``THROTTLE.INTERVAL`` cycles, as a port forced by
 ``THROTTLE.FORCE``. Each entry into the throttled state increments
 ``RH_THROTTLES`` and sets ``IRQ_STATUS.THROTTLE``. Throttling never changes
 what the tracker counts or mitigates.
+
+Intervals are counted from reset. An ACT is charged in the cycle in which it
+is on ``m_phyS_cmd0``, and a port whose charge exceeds the budget in cycle n
+is throttled from cycle n + 1 to the last cycle of the interval. A new
+``METER_IVL`` ends the current interval once its cycle count reaches the new
+value. ``RH_STATUS.THROTTLED`` shows the metered state only, not
+``THROTTLE.FORCE``.
 
 Refresh
 -------
