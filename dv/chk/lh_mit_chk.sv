@@ -32,6 +32,8 @@ module lh_mit_chk #(
   wire [BANK_IDX_W-1:0] row_bank = row_wide[BANK_IDX_W-1:0];
   wire [BANK_IDX_W-1:0] col_bank = col_wide[BANK_IDX_W-1:0];
   wire [`LH_ROW_W-1:0] row_row = cmd0[`LH_C_ROW+:`LH_ROW_W];
+  wire cmd_fields_unused = ^{cmd0[`LH_C_COL+:`LH_COL_W], cmd0[`LH_C_PHASE+:3], cmd1[`LH_C_ROW+:`LH_ROW_W],
+                             cmd1[`LH_C_COL+:`LH_COL_W], cmd1[`LH_C_PHASE+:3]};
 
   // the ACT three cycles back raised this cycle's trigger
   logic [2:0] act_hist;
