@@ -66,6 +66,14 @@ module lh_mit_chk #(
                    (trig_widen == mit_hist[2]))
   else $error("lh_mit_chk: trigger does not match the ACT three cycles earlier");
 
+  // mitigation ACTs of the run, for the log
+  longint mit_acts;
+  always_ff @(posedge clk) begin
+    if (!rst_n) mit_acts <= 0;
+    else if (row_act && cmd0_mit) mit_acts <= mit_acts + 1;
+  end
+  final $display("lh_mit_chk: %m issued %0d mitigation ACTs", mit_acts);
+
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mit_idle |-> (queue_count == '0))
   else $error("lh_mit_chk: idle with a queued entry");
