@@ -1,0 +1,35 @@
+# tracker reference model against hand-worked cases, and lh_rh against the model
+RH_MODEL := dv/cmodel/lh_cmodel_rh.c
+RH_RTL := $(wildcard $(RTLDIR)/lh_rh*.v) $(RTLDIR)/lh_ram_1r1w.v
+RH_CHK := $(wildcard dv/chk/lh_rh_chk.sv dv/chk/lh_rh_bind.sv)
+RH_SRC := dv/tb/tb_lh_rh.sv $(RH_CHK) $(RH_RTL) $(RH_MODEL)
+RH_FLAGS := -CFLAGS -O0
+
+TESTS += lh_rh_model
+$(BUILD)/lh_rh_model/lh_rh_model_test: dv/cmodel/lh_rh_model_test.c $(RH_MODEL) dv/cmodel/lh_cmodel_rh.h
+	@mkdir -p $(BUILD)/lh_rh_model
+	@$(CC) -O1 -Wall -Wextra -Idv/cmodel -o $@ dv/cmodel/lh_rh_model_test.c $(RH_MODEL)
+.PHONY: test-lh_rh_model
+test-lh_rh_model: $(BUILD)/lh_rh_model/lh_rh_model_test
+	@BUILD=$(BUILD) scripts/run_test.sh lh_rh_model $<
+
+$(eval $(call vtest,lh_rh_random,tb_lh_rh,$(RH_SRC),+mode=random +seed=51,$(RH_FLAGS)))
+
+# rh_mode(name, plusargs): a mode that runs the binary of lh_rh_random
+define rh_mode
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/lh_rh_random/Vtb_lh_rh
+	@mkdir -p $(BUILD)/$(1)
+	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/lh_rh_random/Vtb_lh_rh +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(2)
+endef
+
+$(eval $(call rh_mode,lh_rh_b2b,+mode=b2b +seed=52))
+$(eval $(call rh_mode,lh_rh_hot,+mode=hot +seed=53))
+$(eval $(call rh_mode,lh_rh_spill,+mode=spill +seed=54))
+$(eval $(call rh_mode,lh_rh_window,+mode=window +seed=55))
+$(eval $(call rh_mode,lh_rh_clear,+mode=clear +seed=56))
+$(eval $(call rh_mode,lh_rh_cfg,+mode=cfg +seed=57))
+$(eval $(call rh_mode,lh_rh_parity,+mode=parity +seed=58))
+$(eval $(call rh_mode,lh_rh_reset,+mode=reset +seed=59))
+$(eval $(call vtest,lh_rh_reduced,tb_lh_rh,$(RH_SRC),+mode=random +seed=60,$(RH_FLAGS) +define+LH_REDUCED))
