@@ -276,9 +276,11 @@ void lh_rh_pipe_cycle(lh_rh_pipe_t *pipe, const lh_rh_inputs_t *in,
   now->idle = !(in->act_valid || pipe->stage_valid[0] || pipe->stage_valid[1] ||
                 pipe->stage_valid[2]);
 
-  /* stage c under this cycle's configuration, then clear, ticks and load */
+  /* stage c under this cycle's configuration and seed, then clear and ticks */
   if (in->inject_parity)
     lh_rh_inject_parity(&pipe->rh);
+  if (in->lfsr_load)
+    lh_rh_load_lfsr(&pipe->rh, in->seed);
   memset(&pipe->out, 0, sizeof(pipe->out));
   if (pipe->stage_valid[1]) {
     decode_act(pipe->stage_addr[1], pipe->stage_mit[1], pipe->stage_port[1], &act);
@@ -289,8 +291,6 @@ void lh_rh_pipe_cycle(lh_rh_pipe_t *pipe, const lh_rh_inputs_t *in,
   for (rank = 0; rank < lh_rh_ranks(pipe->rh.reduced); rank++)
     if ((in->window_tick >> rank) & 1u)
       lh_rh_window_tick(&pipe->rh, rank);
-  if (in->lfsr_load)
-    lh_rh_load_lfsr(&pipe->rh, in->seed);
 
   /* advance stages */
   pipe->stage_valid[2] = pipe->stage_valid[1];

@@ -114,6 +114,7 @@ module tb_lh_rh;
   int errors = 0;
   int cycles = 0;
   string mode = "random";
+  bit trace = 1'b0;
 
   // persistent inputs, changed by the stimulus between cycles
   int row_bits = 16;
@@ -218,6 +219,12 @@ module tb_lh_rh;
                     exp_valid, exp_bank, exp_row, exp_widen, exp_sample, exp_port, exp_events,
                     exp_idle);
     #1;
+    if (trace && (act_valid || lfsr_load || clear_all || window_tick != 0 || inject_parity ||
+                  exp_valid != 0 || trig_valid === 1'b1 || exp_events != 0))
+      $display("%0d: act %b %h mit %b | load %b clear %b tick %b inject %b fail %b t %0d l %0d prob %h | exp %0d %0d %h s%0d e%b | dut %b %0d %h s%b",
+               cycles, act_valid, act_addr, act_mit, lfsr_load, clear_all, window_tick,
+               inject_parity, fail_closed, thresh, limit, prob, exp_valid, exp_bank, exp_row,
+               exp_sample, 4'(exp_events), trig_valid, trig_bank, trig_row, trig_sample);
     if (!rst_n) return;
 
     // trigger, three cycles after its act
@@ -277,9 +284,9 @@ module tb_lh_rh;
     return ((1 << 19) + t_value - 1) / t_value;
   endfunction
 
-  task automatic random_cfg(bit small);
-    int new_t = small ? 32 + rand_below(32) : 64 + rand_below(4000);
-    int new_l = 1 + rand_below(small ? (new_t / 2 < 6 ? new_t / 2 : 6) : new_t / 2);
+  task automatic random_cfg(bit narrow);
+    int new_t = narrow ? 32 + rand_below(32) : 64 + rand_below(4000);
+    int new_l = 1 + rand_below(narrow ? (new_t / 2 < 6 ? new_t / 2 : 6) : new_t / 2);
     int low = min_prob(new_t);
     int new_prob = low + rand_below(16384 - low + 1);
     logic [31:0] new_seed = 32'(rand64()) | 32'd1;
@@ -295,7 +302,7 @@ module tb_lh_rh;
     int row;
     int pick;
     for (int i = 0; i < count; i++) begin
-      if (chance(300)) pulse_tick = Ranks'(rand64());
+      if (chance(1200)) pulse_tick = Ranks'(rand64());
       if (clear_one_in > 0 && chance(clear_one_in)) begin
         pulse_clear = 1'b1;
         pulse_tick = '0;
@@ -311,9 +318,12 @@ module tb_lh_rh;
         rank = rand_below(Ranks);
         bg = rand_below(2);
         bank = rand_below(2);
-        if (pick < 8) begin
-          row = sb_row(bank, rand_below(3));
-        end else if (pick < 18) begin
+        if (pick < 9) begin
+          rank = 0;
+          bg = 0;
+          row = sb_row(bank, rand_below(2));
+        end else if (pick < 17) begin
+          bg = 0;
           row = sb_row(bank, 16 + rand_below(40));
         end else begin
           bg = rand_below(Bgs);
@@ -489,6 +499,7 @@ module tb_lh_rh;
 
     if ($value$plusargs("seed=%d", stim_seed)) rng_state ^= 64'(stim_seed) * 64'h9e37_79b9_7f4a_7c15;
     void'($value$plusargs("mode=%s", mode));
+    trace = $test$plusargs("trace");
     foreach (ev_seen[i]) ev_seen[i] = 0;
     lh_rh_dpi_reset(Reduced, int'(seed));
     act_valid = 1'b0;
