@@ -276,7 +276,8 @@ void lh_rh_pipe_cycle(lh_rh_pipe_t *pipe, const lh_rh_inputs_t *in,
   now->idle = !(in->act_valid || pipe->stage_valid[0] || pipe->stage_valid[1] ||
                 pipe->stage_valid[2]);
 
-  /* stage c under this cycle's configuration and seed, then clear and ticks */
+  /* stage c under this cycle's configuration and seed, then ticks, and a clear last
+     so that it leaves age 0 */
   if (in->inject_parity)
     lh_rh_inject_parity(&pipe->rh);
   if (in->lfsr_load)
@@ -286,11 +287,11 @@ void lh_rh_pipe_cycle(lh_rh_pipe_t *pipe, const lh_rh_inputs_t *in,
     decode_act(pipe->stage_addr[1], pipe->stage_mit[1], pipe->stage_port[1], &act);
     lh_rh_update(&pipe->rh, &in->cfg, in->fail_closed, &act, pipe->cycle, &pipe->out);
   }
-  if (in->clear_all)
-    lh_rh_clear_all(&pipe->rh);
   for (rank = 0; rank < lh_rh_ranks(pipe->rh.reduced); rank++)
     if ((in->window_tick >> rank) & 1u)
       lh_rh_window_tick(&pipe->rh, rank);
+  if (in->clear_all)
+    lh_rh_clear_all(&pipe->rh);
 
   /* advance stages */
   pipe->stage_valid[2] = pipe->stage_valid[1];

@@ -404,6 +404,7 @@ module tb_lh_rh;
     idle_cycles(4);
     for (int round = 0; round < 60; round++) begin
       for (int i = 0; i < 80; i++) act_at(Ranks - 1, 2 % Bgs, 3, sb_row(1, 1 + rand_below(60)));
+      for (int i = 0; i < 40; i++) act_at(Ranks - 1, 2 % Bgs, 3, sb_row(1, 0));
       for (int offset = 0; offset < 6; offset++) begin
         for (int i = 0; i < 6; i++) begin
           if (i == offset) pulse_tick = Ranks'(round % 3 == 0 ? 1 : (1 << (Ranks - 1)));
@@ -470,7 +471,7 @@ module tb_lh_rh;
     idle_cycles(4);
     for (int round = 0; round < 120; round++) begin
       int gap = 1 + round % 7;
-      for (int i = 0; i < 20; i++) act_at(0, 0, 2, sb_row(3, 2 + rand_below(30)));
+      for (int i = 0; i < 20; i++) act_at(0, 0, 2, sb_row(3, i % 2 == 0 ? 2 : 3 + rand_below(30)));
       idle_cycles(5);
       pulse_inject = 1'b1;
       idle_cycles(1);
