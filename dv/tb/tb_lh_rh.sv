@@ -467,15 +467,21 @@ module tb_lh_rh;
 
   // corrupted header parity read back at each distance
   task automatic mode_parity();
-    apply(40, 4, min_prob(40), 32'h5555_aaa1);
+    apply(32, 4, min_prob(32), 32'h5555_aaa1);
     idle_cycles(4);
     for (int round = 0; round < 120; round++) begin
       int gap = 1 + round % 7;
-      for (int i = 0; i < 20; i++) act_at(0, 0, 2, sb_row(3, i % 2 == 0 ? 2 : 3 + rand_below(30)));
+      for (int i = 0; i < 30; i++) act_at(0, 0, 2, sb_row(3, i % 3 != 0 ? 2 : 3 + rand_below(30)));
       idle_cycles(5);
       pulse_inject = 1'b1;
       idle_cycles(1);
       act_at(0, 0, 2, sb_row(3, 2));
+      // a fresh state hides the corrupted word, and a boundary ages it
+      if (round % 3 == 1) pulse_tick = '1;
+      if (round % 5 == 2 && gap > 4) begin
+        idle_cycles(3);
+        pulse_clear = 1'b1;
+      end
       for (int i = 1; i < gap; i++) idle_cycles(1);
       act_at(0, 0, 2, sb_row(3, 2));
       idle_cycles(8);
