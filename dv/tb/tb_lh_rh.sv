@@ -449,6 +449,19 @@ module tb_lh_rh;
         pulse_clear = 1'b1;
         idle_cycles(1);
       end
+      // S of a light sub-bank left above a lowered L
+      if (round % 25 == 12) begin
+        apply(thresh, thresh / 2, prob, seed);
+        pulse_tick = '1;
+        idle_cycles(1);
+        pulse_tick = '1;
+        idle_cycles(1);
+        for (int r = 0; r < 3; r++)
+          for (int i = 0; i <= 24; i++) act_at(0, 1, 3, sb_row(0, 100 * r + i));
+        apply(thresh, 1 + rand_below(2), prob, seed);
+        idle_cycles(1);
+        act_at(0, 1, 3, sb_row(0, 7));
+      end
       for (int i = 0; i < 30; i++)
         act_at(0, 1, 1, sb_row(2, i % 4 == 0 ? 9 : 12 + rand_below(40)), chance(6));
       case (round % 4)
