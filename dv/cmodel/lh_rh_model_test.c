@@ -371,6 +371,27 @@ static void test_pipe(void)
   }
   check(pipe.rh.subbank[0].count[0] == 1 && pipe.rh.subbank[0].state == LH_RH_WORD,
         "tick in stage c resets the next act's table");
+
+  /* a clear with a tick in its cycle leaves age 0 */
+  lh_rh_pipe_reset(&pipe, 0, SEED);
+  in.act_valid = 0;
+  in.window_tick = 1;
+  in.clear_all = 1;
+  lh_rh_pipe_cycle(&pipe, &in, &out);
+  check(pipe.rh.subbank[0].age == 0 && pipe.rh.subbank[0].state == LH_RH_FRESH_HEAVY,
+        "clear wins over a tick in its cycle");
+
+  /* the act updated in a load cycle uses the loaded seed */
+  lh_rh_pipe_reset(&pipe, 0, 0x12345678u);
+  in.window_tick = 0;
+  in.clear_all = 0;
+  for (cycle = 0; cycle < 3; cycle++) {
+    in.act_valid = cycle == 0;
+    in.lfsr_load = cycle == 2;
+    in.seed = SEED;
+    lh_rh_pipe_cycle(&pipe, &in, &out);
+  }
+  check(pipe.rh.lfsr == 0x98c4f52eu, "load, then one advance");
 }
 
 static void test_mitigation(void)
