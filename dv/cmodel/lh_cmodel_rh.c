@@ -168,12 +168,13 @@ void lh_rh_update(lh_rh_t *rh, const lh_rh_cfg_t *cfg, int fail_closed,
   memset(result, 0, sizeof(*result));
   rh->lfsr = lh_rh_lfsr_advance(rh->lfsr);
 
-  /* stored word, fresh state or parity error */
+  /* stored word, fresh state or parity error, which also drops the age */
   age = sb->age;
   if (sb->state == LH_RH_WORD && sb->bad_parity &&
       cycle - sb->written > LH_RH_FORWARD_CYCLES) {
     result->events |= LH_RH_EV_PARITY;
     sb->state = LH_RH_FRESH_HEAVY;
+    age = 0;
   }
   if (sb->state != LH_RH_WORD)
     make_fresh(sb, sb->state);

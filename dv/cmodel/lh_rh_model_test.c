@@ -318,11 +318,25 @@ static void test_parity(void)
   check(result.events == LH_RH_EV_PARITY && rh.subbank[0].mode == LH_RH_HEAVY &&
         rh.subbank[0].count[0] == 1, "ram word with bad parity");
 
+  /* a parity error drops the age, so no window rule follows */
+  lh_rh_inject_parity(&rh);
+  lh_rh_update(&rh, &cfg, 0, &a, 116, &result);
+  lh_rh_window_tick(&rh, 0);
+  lh_rh_update(&rh, &cfg, 0, &a, 118, &result);
+  check(result.events == LH_RH_EV_HEAVY_WINDOW && rh.subbank[0].mode == LH_RH_OVERLAP,
+        "boundary on a forwarded word");
+  lh_rh_inject_parity(&rh);
+  lh_rh_update(&rh, &cfg, 0, &a, 119, &result);
+  lh_rh_window_tick(&rh, 0);
+  lh_rh_update(&rh, &cfg, 0, &a, 125, &result);
+  check(result.events == LH_RH_EV_PARITY && rh.subbank[0].mode == LH_RH_HEAVY,
+        "parity error after a boundary stays heavy");
+
   /* a fresh sub-bank ignores the ram word */
   lh_rh_inject_parity(&rh);
-  lh_rh_update(&rh, &cfg, 0, &a, 120, &result);
-  lh_rh_clear_all(&rh);
   lh_rh_update(&rh, &cfg, 0, &a, 130, &result);
+  lh_rh_clear_all(&rh);
+  lh_rh_update(&rh, &cfg, 0, &a, 140, &result);
   check(result.events == 0, "fresh state skips the parity check");
 }
 

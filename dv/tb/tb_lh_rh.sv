@@ -489,13 +489,15 @@ module tb_lh_rh;
       pulse_inject = 1'b1;
       idle_cycles(1);
       act_at(0, 0, 2, sb_row(3, 2));
-      // a fresh state hides the corrupted word, and a boundary ages it
-      if (round % 3 == 1) pulse_tick = '1;
-      if (round % 5 == 2 && gap > 4) begin
+      // a boundary or a clear after the corrupted write
+      if (gap > 4) begin
         idle_cycles(3);
-        pulse_clear = 1'b1;
+        if (round % 3 == 1) pulse_tick = '1;
+        if (round % 5 == 2) pulse_clear = 1'b1;
+        for (int i = 4; i < gap; i++) idle_cycles(1);
+      end else begin
+        for (int i = 1; i < gap; i++) idle_cycles(1);
       end
-      for (int i = 1; i < gap; i++) idle_cycles(1);
       act_at(0, 0, 2, sb_row(3, 2));
       idle_cycles(8);
       act_at(0, 0, 2, sb_row(3, 2));
