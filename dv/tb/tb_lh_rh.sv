@@ -511,8 +511,9 @@ module tb_lh_rh;
     for (int round = 0; round < 40; round++) begin
       random_traffic(200 + rand_below(200), 0, 0, 0, 0);
       reset_dut(1 + rand_below(20));
-      // an act in the first cycle after reset
+      // an act in the first cycle after reset, then a hot row
       act_at(0, 0, 0, sb_row(0, 5));
+      if (round % 4 == 0) repeat (40) act_at(0, 0, 0, sb_row(0, 5));
     end
   endtask
 
