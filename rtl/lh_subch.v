@@ -189,7 +189,6 @@ module lh_subch (
   wire [1:0] mit_port;
   wire [BANKS-1:0] bank_hold;
   wire [BANKS-1:0] bank_busy;
-  wire sched_idle;
 
   lh_sched u_sched (
       .clk(clk),
