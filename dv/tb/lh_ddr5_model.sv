@@ -123,6 +123,27 @@ module lh_ddr5_model
     device.set_unwritten(mode);
   endfunction
 
+  // disturbance oracle: victims whose aggressor ACTs since their last refresh reach the bound
+  function automatic void set_oracle(bit on, int radius, int bound, int window, int rows);
+    device.set_oracle(on, radius, bound, window, rows);
+  endfunction
+
+  function automatic void set_oracle_bound(int bound);
+    device.set_oracle_bound(bound);
+  endfunction
+
+  function automatic void clear_oracle();
+    device.clear_oracle();
+  endfunction
+
+  function automatic int oracle_violation_total();
+    return device.oracle_violation_total();
+  endfunction
+
+  function automatic int oracle_max_count();
+    return device.oracle_max_count();
+  endfunction
+
   function automatic void clear_violations();
     device.clear_violations();
   endfunction

@@ -268,6 +268,24 @@ package lh_ddr5_pkg;
     int ref_done[MAX_RANKS];
     int ref_sb_next[MAX_RANKS];
 
+    // disturbance oracle: aggressor ACTs per victim since its last refresh
+    typedef struct {
+      int count;
+      longint sweep;
+    } victim_t;
+
+    bit oracle_on;
+    int oracle_radius;
+    int oracle_bound;
+    int oracle_window;
+    int oracle_rows;
+    int oracle_violations;
+    int oracle_max;
+    longint oracle_max_key;
+    longint oracle_acts;
+    longint sweep_count[MAX_RANKS][BANKS];
+    victim_t victims[longint];
+
     // data
     burst_t memory[longint];
     write_slot_t write_queue[$];
@@ -332,6 +350,8 @@ package lh_ddr5_pkg;
         ref_running[r] = 1'b0;
         ref_ends[r].delete();
       end
+      for (int r = 0; r < MAX_RANKS; r++) for (int b = 0; b < BANKS; b++) sweep_count[r][b] = 0;
+      victims.delete();
       memory.delete();
       write_queue.delete();
       read_queue.delete();
@@ -397,6 +417,49 @@ package lh_ddr5_pkg;
       bg_act_at[r][g] = now;
       faw_at[r][faw_pointer[r]] = now;
       faw_pointer[r] = (faw_pointer[r] + 1) % 4;
+      if (oracle_on) oracle_activate(r, g, b, row);
+    endfunction
+
+    // refresh number of the sweep that last refreshed a row of a bank index, -1 for none
+    // since init done; refresh k of each window refreshes the rows with row mod N = k
+    function longint last_sweep(int r, int b, int row);
+      longint applied;
+      longint offset;
+      applied = sweep_count[r][b];
+      if (applied == 0) return -1;
+      offset = ((applied - 1) - longint'(row % oracle_window)) % oracle_window;
+      if (offset < 0) offset += oracle_window;
+      return (applied - 1 - offset < 0) ? -1 : applied - 1 - offset;
+    endfunction
+
+    function void oracle_activate(int r, int g, int b, int row);
+      oracle_acts++;
+      victims.delete(location(r, g, b, row, 0));
+      for (int d = 1; d <= oracle_radius; d++)
+        for (int side = -1; side <= 1; side += 2) begin
+          int victim;
+          longint key;
+          longint sweep;
+          victim = row + side * d;
+          if (victim < 0 || victim >= oracle_rows) continue;
+          key = location(r, g, b, victim, 0);
+          sweep = last_sweep(r, b, victim);
+          if (!victims.exists(key) || victims[key].sweep != sweep) begin
+            victims[key].count = 0;
+            victims[key].sweep = sweep;
+          end
+          victims[key].count++;
+          if (victims[key].count > oracle_max) begin
+            oracle_max = victims[key].count;
+            oracle_max_key = key;
+          end
+          if (victims[key].count == oracle_bound) begin
+            oracle_violations++;
+            if (oracle_violations <= print_limit)
+              $display("%s: disturbance of rank %0d bg %0d bank %0d row %0d reaches %0d at cycle %0d",
+                       name, r, g, b, victim, oracle_bound, cycle);
+          end
+        end
     endfunction
 
     function void bank_precharge(int r, int g, int b, longint now);
@@ -419,6 +482,7 @@ package lh_ddr5_pkg;
       need(V_TRFC1, T_RFC1, refab_at[r], now, "REFAB to REFAB");
       need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, "REFSB to REFAB");
       refab_at[r] = now;
+      for (int ob = 0; ob < BANKS; ob++) sweep_count[r][ob]++;
       if (ref_fgr && ref_sb_en) flag(V_REF_MODE, $sformatf("REFAB rank %0d in same-bank mode", r));
       if (ref_sb_next[r] != 0)
         flag(V_REFSB_ORDER, $sformatf("REFAB rank %0d inside a REFSB set", r));
@@ -436,6 +500,7 @@ package lh_ddr5_pkg;
       need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, "REFSB to REFSB");
       refsb_any_at[r] = now;
       refsb_at[r][b] = now;
+      sweep_count[r][b]++;
       if (!(ref_fgr && ref_sb_en)) begin
         flag(V_REF_MODE, $sformatf("REFSB rank %0d outside same-bank mode", r));
         return;
@@ -760,6 +825,34 @@ package lh_ddr5_pkg;
       unwritten_mode = mode;
     endfunction
 
+    // radius and bound as programmed, window in refreshes (a set of four REFSB is one)
+    function void set_oracle(bit on, int radius, int bound, int window, int rows);
+      oracle_on = on;
+      oracle_radius = radius;
+      oracle_bound = bound;
+      oracle_window = window;
+      oracle_rows = rows;
+    endfunction
+
+    function void set_oracle_bound(int bound);
+      oracle_bound = bound;
+    endfunction
+
+    function void clear_oracle();
+      oracle_violations = 0;
+      oracle_max = 0;
+      oracle_max_key = 0;
+      oracle_acts = 0;
+    endfunction
+
+    function int oracle_violation_total();
+      return oracle_violations;
+    endfunction
+
+    function int oracle_max_count();
+      return oracle_max;
+    endfunction
+
     function void clear_violations();
       violations = 0;
       foreach (violation_counts[k]) violation_counts[k] = 0;
@@ -770,6 +863,10 @@ package lh_ddr5_pkg;
     endfunction
 
     function void report();
+      if (oracle_on)
+        $display("%s: oracle %0d ACTs, %0d victims at the bound %0d, highest count %0d at rank %0d bg %0d bank %0d row %0d",
+                 name, oracle_acts, oracle_violations, oracle_bound, oracle_max, oracle_max_key >> 28,
+                 (oracle_max_key >> 25) & 7, (oracle_max_key >> 23) & 3, (oracle_max_key >> 7) & 16'hffff);
       $display("%s: %0d violations", name, violations);
       for (int k = 0; k < V_KINDS; k++)
         if (violation_counts[k] != 0)
@@ -877,6 +974,12 @@ package lh_ddr5_pkg;
       rate = 0;
       refresh_check = 1'b1;
       unwritten_mode = UNWRITTEN_RANDOM;
+      oracle_on = 1'b0;
+      oracle_radius = 1;
+      oracle_bound = 1 << 30;
+      oracle_window = 8192;
+      oracle_rows = 65536;
+      clear_oracle();
       violations = 0;
       foreach (violation_counts[k]) violation_counts[k] = 0;
       cycle = -1;

@@ -97,10 +97,30 @@ module tb_lh_ddr5;
     int ref_pullin;
     int ref_interval;
     int ref_interval2;
+    int oracle_radius;
+    int oracle_bound;
+    int oracle_window;
+    int expect_oracle;
+    int expect_oracle_max;
 
     function new();
       foreach (timing_override[k]) timing_override[k] = -1;
       refresh_set = 1'b0;
+      oracle_radius = 0;
+    endfunction
+
+    function void oracle(int radius, int bound, int window, int violations, int highest);
+      oracle_radius = radius;
+      oracle_bound = bound;
+      oracle_window = window;
+      expect_oracle = violations;
+      expect_oracle_max = highest;
+    endfunction
+
+    // ACT and PRE of a row of bank 0 of group 0, rank 0
+    function void act_pre(int at, int row);
+      add(at, cmd_act(0, 0, 0, row), '0);
+      add(at + C_RAS + 1, cmd_pre(0, 0, 0), '0);
     endfunction
 
     function void refresh(bit fgr, bit sb_en, int postpone, int pullin, int interval, int interval2);
@@ -625,6 +645,34 @@ module tb_lh_ddr5;
           expect_returns = 1;
           expect_violations("unwritten line", -1, 0);
         end
+        // disturbance oracle
+        45: begin
+          // double-sided on row 101 reaches the bound at the sixth ACT, then its own ACT
+          // refreshes it
+          for (int i = 0; i < 6; i++) act_pre(20 * i, (i % 2 == 0) ? 100 : 102);
+          act_pre(120, 101);
+          for (int i = 0; i < 4; i++) act_pre(140 + 20 * i, (i % 2 == 0) ? 100 : 102);
+          oracle(1, 6, 8192, 1, 6);
+          expect_violations("oracle double-sided", -1, 0);
+        end
+        46: begin
+          // window of four refreshes: the second REFAB refreshes row 101 and not row 99
+          refresh(1'b0, 1'b0, 4, 4, 9984, 4992);
+          for (int i = 0; i < 3; i++) act_pre(20 * i, 100);
+          add(60, cmd_refab(0), '0);
+          act_pre(160, 100);
+          add(180, cmd_refab(0), '0);
+          for (int i = 0; i < 3; i++) act_pre(280 + 20 * i, 100);
+          oracle(1, 6, 4, 1, 7);
+          expect_violations("oracle window sweep", -1, 0);
+        end
+        47: begin
+          // radius 2 reaches four victims together, and row 0 has no victim below it
+          for (int i = 0; i < 3; i++) act_pre(20 * i, 100);
+          for (int i = 0; i < 3; i++) act_pre(60 + 20 * i, 0);
+          oracle(2, 3, 8192, 6, 3);
+          expect_violations("oracle radius 2", -1, 0);
+        end
         default: return 1'b0;
       endcase
       return 1'b1;
@@ -772,6 +820,8 @@ module tb_lh_ddr5;
     dram.set_refresh(1'b1, 1'b1, 4, 4, 9984, 4992);
     dram.set_unwritten(UNWRITTEN_RANDOM);
     dram.set_refresh_check(1'b1);
+    dram.set_oracle(1'b0, 1, 1 << 30, 8192, 65536);
+    dram.clear_oracle();
     dram.clear_device_faults();
     suppress_write_data = 1'b0;
   endfunction
@@ -795,6 +845,14 @@ module tb_lh_ddr5;
         errors++;
         $display("ERROR %s: data mismatch at cycle %0d", current.test_name, t);
       end
+    end
+    if (current.oracle_radius > 0 &&
+        (dram.oracle_violation_total() != current.expect_oracle ||
+         dram.oracle_max_count() != current.expect_oracle_max)) begin
+      errors++;
+      $display("ERROR %s: oracle counted %0d victims at the bound and a highest count of %0d, expected %0d and %0d",
+               current.test_name, dram.oracle_violation_total(), dram.oracle_max_count(),
+               current.expect_oracle, current.expect_oracle_max);
     end
     if (current.expect_returns >= 0 && reads_seen.size() != current.expect_returns) begin
       errors++;
@@ -838,6 +896,8 @@ module tb_lh_ddr5;
       if (current.refresh_set)
         dram.set_refresh(current.ref_fgr, current.ref_sb_en, current.ref_postpone,
                          current.ref_pullin, current.ref_interval, current.ref_interval2);
+      if (current.oracle_radius > 0)
+        dram.set_oracle(1'b1, current.oracle_radius, current.oracle_bound, current.oracle_window, 65536);
       reset_request = 1'b1;
       repeat (3) @(posedge clk);
       #1;
