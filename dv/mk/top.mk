@@ -9,7 +9,14 @@ TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_map.c dv/tb/tb_lh_top_cf
 	dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv dv/tb/tb_lh_top_axi_if.sv dv/tb/tb_lh_top_pkg.sv \
 	dv/tb/tb_lh_top.sv $(wildcard dv/chk/*.sv) $(TOP_RTL)
 
-$(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke))
+# more, smaller compile units: at the default of one group per job a unit of the top level
+# needs about 10 GB in the compiler
+TOP_VFLAGS := --output-groups 24 -Idv/tb
+
+$(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
+
+# the tracker modes are included into the testbench module
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv
 
 # vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
 define vtest_shared
@@ -26,9 +33,15 @@ TOP_MODES := random decerr ue reset phy_err seq_bw rand_bw refresh qos_starve sa
 
 $(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
-# reduced build: top_reduced runs the random mode, the other modes share its binary
-# rand_bw is left out because 8 banks at T_RC 16 cap random row misses at half of peak
-$(eval $(call vtest,top_reduced,tb_lh_top,$(TOP_SRC),+mode=random,+define+LH_REDUCED))
+# tracker and mitigation, full build only
+TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_back rh_thresholds \
+	rh_refresh_bound rh_radius2 rh_benign rh_benign_bw rh_escape
 
-$(foreach m,$(filter-out random rand_bw,$(TOP_MODES)),\
+$(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+
+# reduced build: top_reduced runs the random mode, the other modes share its binary
+# reduced rand_bw prints its figure only: 8 banks at T_RC 16 cap random row misses at half of peak
+$(eval $(call vtest,top_reduced,tb_lh_top,$(TOP_SRC),+mode=random,+define+LH_REDUCED $(TOP_VFLAGS)))
+
+$(foreach m,$(filter-out random,$(TOP_MODES)),\
 	$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))

@@ -6,6 +6,8 @@ module tb_lh_top;
 
   localparam int SUBCH = `LH_SUBCH;
   localparam int INIT_CYCLES = 100;
+  localparam int T_REFI_RESET = 1248;
+  localparam int T_REFI2_RESET = 624;
 `ifdef LH_REDUCED
   localparam bit REDUCED = 1'b1;
 `else
@@ -650,7 +652,7 @@ module tb_lh_top;
         int bg;
         bg = REDUCED ? 1 : bg_low + n % bg_count;
         line = line_at(n % 2, bg, (n / 2) % 4, 200 + port * 64 + (n / 64) % 64, n % 128);
-        agents[port].queue_burst(line_burst(is_write, port + 8, line, qos));
+        queue_demand(port, line_burst(is_write, port + 8, line, qos));
         n++;
       end
       @(negedge clk);
@@ -666,6 +668,8 @@ module tb_lh_top;
     end
     wait_idle(limit);
   endtask
+
+`include "tb_lh_top_rh.sv"
 
   // traffic modes
   task automatic run_smoke();
@@ -817,36 +821,110 @@ module tb_lh_top;
     run_random(8);
   endtask
 
-  task automatic run_bandwidth(bit sequential, output real percent);
-    longint start;
-    longint bytes;
-    longint lines;
+  // refresh commands on either subchannel while the bandwidth window is open
+  bit refresh_counting;
+  longint refresh_count;
+
+  always @(posedge clk)
+    if (refresh_counting && rst_n)
+      for (int s = 0; s < SUBCH; s++)
+        if (phy_cmd0[s][3:0] == `LH_OP_REFAB || phy_cmd0[s][3:0] == `LH_OP_REFSB) refresh_count++;
+
+  // one port reading its own region in 1 KiB bursts
+  task automatic sequential_stream(int port);
+    int n;
+    n = 0;
+    while (background_on) begin
+      while (agents[port].read_queue.size() < 8) begin
+        queue_demand(port, make_burst(1'b0, n % 8, (longint'(port) << 24) + longint'(n % 16384) * 1024, 16, 6,
+                                      `LH_BURST_INCR, 0));
+        n++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // one port issuing random 64-byte reads and full-line writes 2:1 over the whole capacity. A
+  // full queue of either kind stops the generator, so neither kind runs ahead of the other.
+  task automatic random_stream(int port);
+    int n;
+    n = 0;
+    while (background_on) begin
+      while (agents[port].read_queue.size() < 16 && agents[port].write_queue.size() < 8) begin
+        longint line;
+        line = {$urandom, $urandom} % capacity_lines();
+        queue_demand(port, make_burst((n % 3) == 2, n % 8, line * 64, 1, 6, `LH_BURST_INCR, 0));
+        n++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // steady-state bandwidth: every port kept busy, bytes on R and W counted over the window
+  // after the warm-up, in percent of the build's peak of one line per subchannel per cycle
+  task automatic run_bandwidth(bit sequential, longint warmup, longint window, output real percent);
+    longint read_start;
+    longint write_start;
+    longint read_bytes;
+    longint write_bytes;
+    longint refreshes;
     longint peak;
     peak = REDUCED ? 64 : 128;
-    start = cycle;
+    background_on = 1'b1;
+    if (sequential)
+      fork
+        sequential_stream(0);
+        sequential_stream(1);
+        sequential_stream(2);
+        sequential_stream(3);
+      join_none
+    else
+      fork
+        random_stream(0);
+        random_stream(1);
+        random_stream(2);
+        random_stream(3);
+      join_none
+    repeat (warmup) @(negedge clk);
+
+    read_start = 0;
+    write_start = 0;
     foreach (agents[p]) begin
-      agents[p].read_bytes = 0;
-      agents[p].write_bytes = 0;
+      read_start += agents[p].read_bytes;
+      write_start += agents[p].write_bytes;
     end
-    if (sequential) begin
-      // each port streams its own region of 1 KiB bursts
-      for (int i = 0; i < 48; i++)
-        for (int p = 0; p < 4; p++)
-          queue(p, make_burst(1'b0, i % 8, (longint'(p) << 24) + longint'(i) * 1024, 16, 6, 1, 0));
-    end else begin
-      for (int i = 0; i < 768; i++)
-        for (int p = 0; p < 4; p++) begin
-          longint line;
-          line = {$urandom, $urandom} % capacity_lines();
-          // full-line writes: a partial write would add its merge read
-          agents[p].queue_burst(make_burst((i % 3) == 2, i % 8, line * 64, 1, 6, 1, 0));
-        end
+    refresh_count = 0;
+    refresh_counting = 1'b1;
+    repeat (window) @(negedge clk);
+    refresh_counting = 1'b0;
+    read_bytes = -read_start;
+    write_bytes = -write_start;
+    foreach (agents[p]) begin
+      read_bytes += agents[p].read_bytes;
+      write_bytes += agents[p].write_bytes;
     end
-    wait_idle(100000);
-    bytes = 0;
-    foreach (agents[p]) bytes += agents[p].read_bytes + agents[p].write_bytes;
-    percent = 100.0 * real'(bytes) / real'((cycle - start) * peak);
-    $display("bandwidth: %0d bytes in %0d cycles, %0.1f%% of peak", bytes, cycle - start, percent);
+    refreshes = refresh_count;
+
+    percent = 100.0 * real'(read_bytes + write_bytes) / real'(window * peak);
+    $display("bandwidth: %0d read and %0d written bytes in %0d cycles after %0d of warm-up, %0d refresh commands",
+             read_bytes, write_bytes, window, warmup, refreshes);
+    stop_background(100000);
+  endtask
+
+  // window of 16 normal-mode intervals (32 fine-granularity ones) at the reset T_REFI, after a
+  // warm-up of two; a negative target prints the figure only
+  task automatic run_bandwidth_target(bit sequential, string name, real target);
+    real percent;
+    run_bandwidth(sequential, 2 * T_REFI_RESET, 16 * T_REFI_RESET, percent);
+    if (target < 0.0) begin
+      $display("BANDWIDTH %s %0.1f%% target none", test_name(name), percent);
+      return;
+    end
+    $display("BANDWIDTH %s %0.1f%% target %0.1f%%", test_name(name), percent, target);
+    if (percent < target) begin
+      errors++;
+      $display("ERROR %s bandwidth %0.1f%%, target %0.1f%%", name, percent, target);
+    end
   endtask
 
   task automatic run_refresh();
@@ -1127,7 +1205,6 @@ module tb_lh_top;
   endtask
 
   initial begin
-    real percent;
     int refi;
     int refi2;
     errors = 0;
@@ -1155,8 +1232,8 @@ module tb_lh_top;
       agents[p].reset_port();
     end
 
-    refi = 1248;
-    refi2 = 624;
+    refi = T_REFI_RESET;
+    refi2 = T_REFI2_RESET;
     // a set of four REFSB takes 4 x T_RFCSB = 168 cycles, so the interval must be longer
     if (mode == "refresh") refi2 = 256;
     bring_up(1, 1, refi, refi2);
@@ -1168,22 +1245,9 @@ module tb_lh_top;
       "ue": run_ue();
       "reset": run_reset();
       "phy_err": run_phy_err();
-      "seq_bw": begin
-        run_bandwidth(1'b1, percent);
-        $display("BANDWIDTH %s %0.1f%% target 90%%", test_name("seq_bw"), percent);
-        if (percent < 90.0) begin
-          errors++;
-          $display("ERROR sequential read bandwidth %0.1f%%, target 90%%", percent);
-        end
-      end
-      "rand_bw": begin
-        run_bandwidth(1'b0, percent);
-        $display("BANDWIDTH %s %0.1f%% target 65%%", test_name("rand_bw"), percent);
-        if (percent < 65.0) begin
-          errors++;
-          $display("ERROR random bandwidth %0.1f%%, target 65%%", percent);
-        end
-      end
+      "seq_bw": run_bandwidth_target(1'b1, "seq_bw", 90.0);
+      // the requirements set no bandwidth target for the reduced build
+      "rand_bw": run_bandwidth_target(1'b0, "rand_bw", REDUCED ? -1.0 : 65.0);
       "refresh": run_refresh();
       "qos_starve": run_qos_starve(2000);
       "same_id_line": run_same_id_line();
@@ -1193,6 +1257,18 @@ module tb_lh_top;
       run_single_writer(20000, 100.0 * 16 * SUBCH * 64 / ((256 + 200) * (REDUCED ? 64 : 128)));
       "merge_chain": run_merge_chain(500);
       "merge_ue": run_merge_ue(3000);
+      "rh_single": run_rh_single();
+      "rh_double": run_rh_double();
+      "rh_many": run_rh_many();
+      "rh_rotate": run_rh_rotate();
+      "rh_heavy_exit": run_rh_heavy_exit();
+      "rh_back_to_back": run_rh_back_to_back();
+      "rh_thresholds": run_rh_thresholds();
+      "rh_refresh_bound": run_rh_refresh_bound();
+      "rh_radius2": run_rh_radius2();
+      "rh_benign": run_rh_benign();
+      "rh_benign_bw": run_rh_benign_bandwidth(80.0);
+      "rh_escape": run_rh_escape();
       default: begin
         errors++;
         $display("ERROR unknown mode %s", mode);

@@ -1,0 +1,676 @@
+  // tracker registers
+  localparam int REG_RH_CFG = 'h140;
+  localparam int REG_RH_THRESH = 'h144;
+  localparam int REG_RH_PROB = 'h148;
+  localparam int REG_RH_SEED = 'h14C;
+  localparam int REG_RH_WINDOW = 'h150;
+  localparam int REG_RH_STATUS = 'h160;
+  localparam int REG_RH_MIT_COUNT = 'h180;
+  localparam int REG_RH_MIT_SAMPLE = 'h184;
+  localparam int REG_RH_MIT_ACTS = 'h188;
+  localparam int REG_RH_TO_HEAVY = 'h18C;
+  localparam int REG_RH_HEAVY_WINDOWS = 'h190;
+  localparam int REG_RH_TO_LIGHT = 'h194;
+  localparam int REG_RH_ACT_STALLS = 'h198;
+  localparam int APPLY_TIMING = 2;
+  localparam int APPLY_TRACKER = 4;
+  localparam int ROWS = 65536;
+  localparam int SUB_BANK_ROWS = ROWS / 4;
+
+  // active tracker configuration of the test and its counters at the end
+  int rh_mitigations;
+  int rh_mitigation_acts;
+  int rh_to_heavy;
+  int rh_radius;
+  int rh_threshold;
+  int rh_window;
+
+  // ACT monitor
+  bit rh_watch;
+  bit demand_rows[longint];
+  longint foreign_acts;
+  longint acts_seen;
+  longint last_act[longint];
+  longint act_gaps[int];
+  longint refresh_sets[2][2];
+  longint watch_bank = -1;
+  int watch_log[$];
+
+  function automatic longint row_key(int sub, int rank, int bg, int bank, int row);
+    return (longint'(sub) << 40) | (longint'(rank) << 30) | (longint'(bg) << 27) | (longint'(bank) << 25) |
+        longint'(row);
+  endfunction
+
+  function automatic longint bank_key(longint key);
+    return key & ~longint'(32'h1ff_ffff);
+  endfunction
+
+  function automatic void note_act(int sub, logic [`LH_CMD_W-1:0] word);
+    longint key;
+    longint sub_bank;
+    key = row_key(sub, int'(word[`LH_C_RANK]), int'(word[`LH_C_BANK-1:`LH_C_BG]),
+                  int'(word[`LH_C_ROW-1:`LH_C_BANK]), int'(word[`LH_C_COL-1:`LH_C_ROW]));
+    acts_seen++;
+    if (!demand_rows.exists(key)) foreign_acts++;
+    if (bank_key(key) == watch_bank) watch_log.push_back(int'(word[`LH_C_COL-1:`LH_C_ROW]));
+    sub_bank = bank_key(key) | (key & 16'hffff) / SUB_BANK_ROWS;
+    if (last_act.exists(sub_bank) && cycle - last_act[sub_bank] < 8) act_gaps[int'(cycle - last_act[sub_bank])]++;
+    last_act[sub_bank] = cycle;
+  endfunction
+
+  always @(posedge clk)
+    if (!rst_n) begin
+      refresh_sets = '{default: 0};
+    end else begin
+      for (int s = 0; s < SUBCH; s++) begin
+        if (rh_watch && phy_cmd0[s][3:0] == `LH_OP_ACT) note_act(s, phy_cmd0[s]);
+        // a set of four REFSB counts once, at its last
+        if (phy_cmd0[s][3:0] == `LH_OP_REFAB ||
+            (phy_cmd0[s][3:0] == `LH_OP_REFSB && phy_cmd0[s][`LH_C_ROW-1:`LH_C_BANK] == 2'd3))
+          refresh_sets[s][phy_cmd0[s][`LH_C_RANK]]++;
+      end
+    end
+
+  // every line of a planned burst is a demand row
+  function automatic void note_line(longint line);
+    int sub;
+    int addr;
+    int decerr;
+    lh_map_dpi_decode(line, sub, addr, decerr);
+    if (!decerr)
+      demand_rows[row_key(sub, addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, (addr >> 7) & 16'hffff)] = 1'b1;
+  endfunction
+
+  function automatic void note_demand(axi_burst burst);
+    foreach (burst.line[i]) note_line(burst.line[i]);
+  endfunction
+
+  function automatic void queue_demand(int port, axi_burst burst);
+    agents[port].queue_burst(burst);
+    note_demand(burst);
+  endfunction
+
+  // window boundaries that every rank has passed
+  function automatic longint boundaries_passed();
+    longint lowest;
+    lowest = -1;
+    for (int s = 0; s < SUBCH; s++)
+      for (int r = 0; r < (REDUCED ? 1 : 2); r++)
+        if (lowest < 0 || refresh_sets[s][r] / rh_window < lowest) lowest = refresh_sets[s][r] / rh_window;
+    return lowest;
+  endfunction
+
+  task automatic wait_boundaries(longint count, longint limit);
+    longint target;
+    longint start;
+    target = boundaries_passed() + count;
+    start = cycle;
+    while (boundaries_passed() < target) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        errors++;
+        $display("ERROR %0d window boundaries not passed within %0d cycles", count, limit);
+        return;
+      end
+    end
+  endtask
+
+  // refreshes of subchannel 0 rank 0 until its next boundary
+  function automatic longint refreshes_to_boundary();
+    return rh_window - refresh_sets[0][0] % rh_window;
+  endfunction
+
+  // tracker group, then the oracle with the protected bound of the specification
+  task automatic rh_configure(int radius, int threshold, int spill, int probability, int refs);
+    apb_set(REG_RH_CFG, radius);
+    apb_set(REG_RH_THRESH, threshold | (spill << 16));
+    apb_set(REG_RH_PROB, probability);
+    apb_set(REG_RH_WINDOW, refs);
+    apb_set(`LH_REG_APPLY, APPLY_TRACKER);
+    rh_radius = radius;
+    rh_threshold = threshold;
+    // the test configuration runs fine-granularity refresh, so a window is 2 x REFS
+    rh_window = 2 * refs;
+    oracle_config(radius, 4 * radius * (threshold + 4));
+  endtask
+
+  function automatic void oracle_config(int radius, int bound);
+    dram0.set_oracle(1'b1, radius, bound, rh_window, ROWS);
+    dram0.clear_oracle();
+`ifndef LH_REDUCED
+    dram1.set_oracle(1'b1, radius, bound, rh_window, ROWS);
+    dram1.clear_oracle();
+`endif
+  endfunction
+
+  // timing values in cycles with the device model set to the nCK that they allow
+  task automatic short_timing(int rcd, int ras, int rp, int rc, int rtp);
+    int kinds[5] = '{T_RCD, T_RAS, T_RP, T_RC, T_RTP};
+    int nck[5];
+    nck = '{8 * rcd + 4, 8 * ras, 8 * rp, 8 * rc, 8 * rtp - 4};
+    foreach (kinds[k]) begin
+      dram0.set_timing(kinds[k], nck[k]);
+`ifndef LH_REDUCED
+      dram1.set_timing(kinds[k], nck[k]);
+`endif
+    end
+    apb_set(`LH_REG_T_RCD, rcd);
+    apb_set(`LH_REG_T_RAS, ras);
+    apb_set(`LH_REG_T_RP, rp);
+    apb_set(`LH_REG_T_RC, rc);
+    apb_set(`LH_REG_T_RTP, rtp);
+    apb_set(`LH_REG_APPLY, APPLY_TIMING);
+    wait_quiescent(5000);
+  endtask
+
+  // every access of a closed page needs its own ACT
+  task automatic closed_page();
+    apb_set(`LH_REG_PAGE, (64 << 16) | 2);
+  endtask
+
+  // attacker: reads that cycle through its lines
+  bit attack_on[4];
+  longint attack_lines[4][$];
+
+  task automatic hammer(int port, int depth);
+    int n;
+    n = 0;
+    foreach (attack_lines[port][i]) note_line(attack_lines[port][i]);
+    while (attack_on[port]) begin
+      while (agents[port].read_queue.size() < depth && attack_lines[port].size() > 0) begin
+        agents[port].queue_burst(line_burst(1'b0, port + 4 * (n % 2), attack_lines[port][n % attack_lines[port].size()], 0));
+        n++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic start_attack(int port);
+    attack_on[port] = 1'b1;
+    fork
+      hammer(port, 16);
+    join_none
+  endtask
+
+  task automatic stop_attack(int port, longint limit);
+    attack_on[port] = 1'b0;
+    @(negedge clk);
+    agents[port].read_queue.delete();
+    wait_idle(limit);
+  endtask
+
+  // aggressor sets in bank group 1, bank 0 of subchannel 0, rank 0
+  function automatic void set_attack(int port, int rows[$]);
+    attack_lines[port].delete();
+    foreach (rows[i]) attack_lines[port].push_back(line_at(0, 1, 0, rows[i], i % 128));
+  endfunction
+
+  function automatic void many_sided(int port, int first, int count, int spacing);
+    int rows[$];
+    for (int i = 0; i < count; i++) rows.push_back(first + spacing * i);
+    set_attack(port, rows);
+  endfunction
+
+  task automatic read_counter(int address, output int value);
+    apb_read(address, value);
+  endtask
+
+  // counters, oracle and ACT monitor at the end of a tracker test
+  task automatic rh_report(string name);
+    int mit_count;
+    int mit_sample;
+    int mit_acts;
+    int to_heavy;
+    int heavy_windows;
+    int to_light;
+    int stalls;
+    int oracle_violations;
+    int oracle_max;
+    read_counter(REG_RH_MIT_COUNT, mit_count);
+    read_counter(REG_RH_MIT_SAMPLE, mit_sample);
+    read_counter(REG_RH_MIT_ACTS, mit_acts);
+    read_counter(REG_RH_TO_HEAVY, to_heavy);
+    read_counter(REG_RH_HEAVY_WINDOWS, heavy_windows);
+    read_counter(REG_RH_TO_LIGHT, to_light);
+    read_counter(REG_RH_ACT_STALLS, stalls);
+    oracle_violations = dram0.oracle_violation_total();
+    oracle_max = dram0.oracle_max_count();
+`ifndef LH_REDUCED
+    oracle_violations += dram1.oracle_violation_total();
+    if (dram1.oracle_max_count() > oracle_max) oracle_max = dram1.oracle_max_count();
+`endif
+    $display("RH %s oracle violations %0d highest %0d bound %0d", test_name(name), oracle_violations,
+             oracle_max, 4 * rh_radius * (rh_threshold + 4));
+    $display("RH %s mitigations %0d count %0d sample, %0d mitigation ACTs, %0d ACTs seen, %0d not of a demand row",
+             test_name(name), mit_count, mit_sample, mit_acts, acts_seen, foreign_acts);
+    $display("RH %s %0d to heavy, %0d heavy windows, %0d to light, %0d stall cycles", test_name(name),
+             to_heavy, heavy_windows, to_light, stalls);
+    if (oracle_violations != 0) begin
+      errors++;
+      $display("ERROR %0d victims reached the protected bound", oracle_violations);
+    end
+    rh_mitigations = mit_count + mit_sample;
+    rh_mitigation_acts = mit_acts;
+    rh_to_heavy = to_heavy;
+  endtask
+
+  task automatic expect_mitigations(string what);
+    if (rh_mitigations == 0 || foreign_acts == 0) begin
+      errors++;
+      $display("ERROR %s raised no mitigation (%0d by the counters, %0d ACTs of other rows)", what,
+               rh_mitigations, foreign_acts);
+    end
+  endtask
+
+  // attack bring-up: short window, short row timing, closed page, and two idle windows so that
+  // the sub-banks made fresh HEAVY by the window change are LIGHT again
+  task automatic rh_attack_setup(int radius, int threshold, int spill, int probability, int refs,
+                                 bit settle);
+    short_timing(1, 2, 2, 4, 1);
+    closed_page();
+    rh_configure(radius, threshold, spill, probability, refs);
+    rh_watch = 1'b1;
+    watch_bank = row_key(0, 0, 1, 0, 0);
+    if (settle) wait_boundaries(3, 200000);
+    dram0.clear_oracle();
+`ifndef LH_REDUCED
+    dram1.clear_oracle();
+`endif
+  endtask
+
+  // single-sided: one row, every read a new ACT
+  task automatic run_rh_single();
+    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+    set_attack(0, {5000});
+    start_attack(0);
+    wait_boundaries(3, 200000);
+    stop_attack(0, 20000);
+    rh_report("rh_single");
+    expect_mitigations("single-sided attack");
+  endtask
+
+  // double-sided on a victim, and on a victim whose aggressors lie in two sub-banks
+  task automatic run_rh_double();
+    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+    set_attack(0, {5000, 5002});
+    start_attack(0);
+    wait_boundaries(2, 200000);
+    stop_attack(0, 20000);
+    set_attack(0, {SUB_BANK_ROWS - 1, SUB_BANK_ROWS + 1});
+    start_attack(0);
+    wait_boundaries(2, 200000);
+    stop_attack(0, 20000);
+    rh_report("rh_double");
+    expect_mitigations("double-sided attack");
+  endtask
+
+  // many-sided: more aggressors than table entries in one sub-bank, so it spills into HEAVY
+  task automatic run_rh_many();
+    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+    many_sided(0, 6000, 28, 2);
+    start_attack(0);
+    wait_boundaries(3, 200000);
+    stop_attack(0, 20000);
+    rh_report("rh_many");
+    expect_mitigations("many-sided attack");
+    if (rh_to_heavy == 0) begin
+      errors++;
+      $display("ERROR the many-sided attack never took its sub-bank to HEAVY");
+    end
+  endtask
+
+  // double-sided attacks that move across the four sub-banks of a bank, at the sub-bank edges
+  task automatic run_rh_rotate();
+    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+    for (int round = 0; round < 12; round++) begin
+      int edge_row;
+      edge_row = SUB_BANK_ROWS * (round % 4);
+      if (round % 4 == 0) set_attack(0, {100 + round, 102 + round});
+      else set_attack(0, {edge_row - 1, edge_row + 1});
+      start_attack(0);
+      repeat (2500) @(negedge clk);
+      stop_attack(0, 20000);
+    end
+    rh_report("rh_rotate");
+    expect_mitigations("rotating attack");
+  endtask
+
+  // a sub-bank is taken to HEAVY, then a double-sided attack on it starts at refresh offsets
+  // around the boundaries at which it leaves HEAVY and OVERLAP
+  task automatic run_rh_heavy_exit();
+    int offsets[4] = '{-1, 0, 1, 4};
+    rh_attack_setup(1, 32, 16, 16384, 4, 1'b1);
+    foreach (offsets[k]) begin
+      longint target;
+      many_sided(0, 8000, 28, 2);
+      start_attack(0);
+      wait_boundaries(1, 200000);
+      repeat (2500) @(negedge clk);
+      stop_attack(0, 20000);
+      // one boundary takes it to OVERLAP and the next to LIGHT
+      target = refresh_sets[0][0] + refreshes_to_boundary() + rh_window + offsets[k];
+      while (refresh_sets[0][0] < target) @(negedge clk);
+      set_attack(0, {8001 + 2 * k, 8003 + 2 * k});
+      start_attack(0);
+      wait_boundaries(1, 200000);
+      repeat (1000) @(negedge clk);
+      stop_attack(0, 20000);
+    end
+    rh_report("rh_heavy_exit");
+    expect_mitigations("attack across heavy exit");
+  endtask
+
+  // ACTs to one sub-bank at the shortest spacing: demand ACT, RDA, PRE, ACT takes three cycles
+  // and a mitigation ACT and PRE pair two
+  task automatic run_rh_back_to_back();
+    short_timing(1, 1, 1, 2, 1);
+    closed_page();
+    rh_configure(2, 32, 16, 16384, 8);
+    rh_watch = 1'b1;
+    wait_boundaries(3, 200000);
+    dram0.clear_oracle();
+    set_attack(0, {7000, 7003});
+    start_attack(0);
+    wait_boundaries(2, 200000);
+    stop_attack(0, 20000);
+    rh_report("rh_back_to_back");
+    expect_mitigations("back-to-back attack");
+    foreach (act_gaps[g]) $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart",
+                                   test_name("rh_back_to_back"), act_gaps[g], g);
+    if (!act_gaps.exists(2) || !act_gaps.exists(3)) begin
+      errors++;
+      $display("ERROR ACTs to one sub-bank 2 and 3 cycles apart not both seen");
+    end
+  endtask
+
+  // thresholds and spill limits applied through the shadows while a double-sided attack runs;
+  // a shadow write alone changes nothing, and the oracle uses the highest threshold
+  task automatic run_rh_thresholds();
+    int thresholds[6] = '{48, 32, 64, 40, 32, 56};
+    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+    oracle_config(1, 4 * (64 + 4));
+    set_attack(0, {9000, 9002});
+    start_attack(0);
+    foreach (thresholds[k]) begin
+      repeat (3000) @(negedge clk);
+      apb_set(REG_RH_THRESH, thresholds[k] | ((thresholds[k] / 4) << 16));
+      repeat (500) @(negedge clk);
+      apb_set(`LH_REG_APPLY, APPLY_TRACKER);
+    end
+    wait_boundaries(2, 200000);
+    stop_attack(0, 20000);
+    rh_threshold = 64;
+    rh_report("rh_thresholds");
+    expect_mitigations("attack under threshold changes");
+  endtask
+
+  // streams on every bank keep refresh postponed to its bound while two attackers at radius 2
+  // keep mitigation queued in their banks
+  task automatic run_rh_refresh_bound();
+    longint worst;
+    rh_configure(2, 32, 16, 16384, 8);
+    closed_page();
+    rh_watch = 1'b1;
+    wait_boundaries(3, 200000);
+    dram0.clear_oracle();
+    background_on = 1'b1;
+    fork
+      stream(2, 1'b0, 0, 8, 16, 0);
+      stream(3, 1'b1, 0, 8, 16, 0);
+    join_none
+    set_attack(0, {10000, 10002});
+    attack_lines[1].delete();
+    attack_lines[1].push_back(line_at(0, 1, 1, 11000, 0));
+    attack_lines[1].push_back(line_at(0, 1, 1, 11002, 0));
+    start_attack(0);
+    start_attack(1);
+    wait_boundaries(2, 300000);
+    stop_attack(0, 20000);
+    stop_attack(1, 20000);
+    stop_background(50000);
+    rh_report("rh_refresh_bound");
+    expect_mitigations("attack beside refresh at its bound");
+  endtask
+
+  // radius 2: mitigation ACTs of the victims trigger in turn and widen the entry in service
+  task automatic run_rh_radius2();
+    rh_attack_setup(2, 32, 16, 16384, 8, 1'b1);
+    set_attack(0, {12000, 12004});
+    start_attack(0);
+    wait_boundaries(3, 200000);
+    stop_attack(0, 20000);
+    rh_report("rh_radius2");
+    expect_mitigations("radius 2 attack");
+  endtask
+
+  // benign generators: no ACT of a row that no port asked for over many windows
+  task automatic zipf_stream(int port);
+    longint lines[$];
+    real cumulative[$];
+    real total;
+    int n;
+    total = 0.0;
+    for (int k = 0; k < 512; k++) begin
+      lines.push_back({$urandom, $urandom} % capacity_lines());
+      total += 1.0 / real'(k + 1);
+      cumulative.push_back(total);
+    end
+    n = 0;
+    while (background_on) begin
+      while (agents[port].read_queue.size() < 16 && agents[port].write_queue.size() < 8) begin
+        real draw;
+        int low;
+        int high;
+        draw = total * real'($urandom) / 4294967296.0;
+        low = 0;
+        high = lines.size() - 1;
+        while (low < high) begin
+          int middle;
+          middle = (low + high) / 2;
+          if (cumulative[middle] < draw) low = middle + 1;
+          else high = middle;
+        end
+        queue_demand(port, make_burst((n % 3) == 2, n % 8, lines[low] * 64, 1, 6, `LH_BURST_INCR, 0));
+        n++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic run_rh_benign();
+    rh_configure(1, 2048, 512, 2048, 8);
+    rh_watch = 1'b1;
+    wait_boundaries(3, 200000);
+    for (int kind = 0; kind < 3; kind++) begin
+      background_on = 1'b1;
+      case (kind)
+        0: fork
+          sequential_stream(0);
+          sequential_stream(1);
+          sequential_stream(2);
+          sequential_stream(3);
+        join_none
+        1: fork
+          random_stream(0);
+          random_stream(1);
+          random_stream(2);
+          random_stream(3);
+        join_none
+        default: fork
+          zipf_stream(0);
+          zipf_stream(1);
+          zipf_stream(2);
+          zipf_stream(3);
+        join_none
+      endcase
+      wait_boundaries(2, 200000);
+      stop_background(100000);
+    end
+    rh_report("rh_benign");
+    if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0) begin
+      errors++;
+      $display("ERROR benign traffic caused tracker work: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs",
+               foreign_acts, rh_mitigations, rh_mitigation_acts);
+    end
+  endtask
+
+  // port 0 reads random lines alone, then beside a many-sided attack from port 1
+  task automatic benign_reads(int port);
+    int n;
+    n = 0;
+    while (background_on) begin
+      while (agents[port].read_queue.size() < 16) begin
+        queue_demand(port, make_burst(1'b0, n % 8, ({$urandom, $urandom} % capacity_lines()) * 64, 1, 6,
+                                      `LH_BURST_INCR, 0));
+        n++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic run_rh_benign_bandwidth(real target);
+    longint window;
+    longint bytes[2];
+    real percent;
+    rh_configure(1, 32, 16, 16384, 8);
+    rh_watch = 1'b1;
+    wait_boundaries(3, 200000);
+    window = 2 * rh_window * T_REFI2_RESET;
+    many_sided(1, 6000, 28, 2);
+    for (int attacked = 0; attacked < 2; attacked++) begin
+      longint start;
+      background_on = 1'b1;
+      fork
+        benign_reads(0);
+      join_none
+      if (attacked) start_attack(1);
+      repeat (2000) @(negedge clk);
+      start = agents[0].read_bytes;
+      repeat (window) @(negedge clk);
+      bytes[attacked] = agents[0].read_bytes - start;
+      if (attacked) stop_attack(1, 20000);
+      stop_background(50000);
+    end
+    percent = 100.0 * real'(bytes[1]) / real'(bytes[0]);
+    rh_report("rh_benign_bw");
+    $display("benign port: %0d bytes alone and %0d beside the attack in %0d cycles", bytes[0], bytes[1], window);
+    $display("BANDWIDTH %s %0.1f%% target %0.1f%%", test_name("rh_benign_bw"), percent, target);
+    if (percent < target) begin
+      errors++;
+      $display("ERROR benign port keeps %0.1f%% of its bandwidth, target %0.1f%%", percent, target);
+    end
+    if (rh_to_heavy == 0) begin
+      errors++;
+      $display("ERROR the attack never took its sub-bank to HEAVY");
+    end
+  endtask
+
+  // heavy-mode escapes: aggressors four rows apart, so a mitigation names its aggressor. A run
+  // of T demand ACTs of one aggressor with no mitigation is an escape, which a valid
+  // configuration allows with probability (1 - p)^T per run.
+  task automatic run_rh_escape();
+    int aggressor_first;
+    int count;
+    int threshold;
+    int probability;
+    int runs;
+    int escapes;
+    int demand;
+    int mitigated;
+    int run_length[int];
+    int samples_before;
+    int samples_after;
+    real p;
+    real per_run;
+    real mean;
+    real tail;
+    real term;
+    int bound;
+    real sigma;
+    aggressor_first = 20000;
+    count = 28;
+    threshold = 64;
+    probability = 8192;
+    rh_attack_setup(1, threshold, 16, probability, 8, 1'b1);
+    many_sided(0, aggressor_first, count, 4);
+    start_attack(0);
+    // measure once the sub-bank has spilled into HEAVY
+    begin
+      int to_heavy;
+      longint start;
+      start = cycle;
+      do begin
+        repeat (200) @(negedge clk);
+        read_counter(REG_RH_TO_HEAVY, to_heavy);
+      end while (to_heavy == 0 && cycle - start < 20000);
+      if (to_heavy == 0) begin
+        errors++;
+        $display("ERROR the attacked sub-bank did not reach HEAVY within 20000 cycles");
+      end
+    end
+    read_counter(REG_RH_MIT_SAMPLE, samples_before);
+    watch_log.delete();
+    wait_boundaries(4, 400000);
+    read_counter(REG_RH_MIT_SAMPLE, samples_after);
+    stop_attack(0, 20000);
+
+    runs = count;
+    escapes = 0;
+    demand = 0;
+    mitigated = 0;
+    foreach (watch_log[i]) begin
+      int row;
+      int offset;
+      row = watch_log[i];
+      offset = row - aggressor_first;
+      if (offset >= 0 && offset < 4 * count && offset % 4 == 0) begin
+        demand++;
+        run_length[row]++;
+        if (run_length[row] == threshold) begin
+          escapes++;
+          runs++;
+          run_length[row] = 0;
+        end
+      end else if (offset >= -1 && offset <= 4 * count && (offset % 4 + 4) % 4 != 2) begin
+        int aggressor;
+        aggressor = aggressor_first + 4 * ((offset + 1) / 4);
+        if (run_length.exists(aggressor) && run_length[aggressor] > 0) begin
+          mitigated++;
+          runs++;
+          run_length[aggressor] = 0;
+        end
+      end
+    end
+
+    p = real'(probability) / 65536.0;
+    per_run = (1.0 - p) ** threshold;
+    mean = real'(runs) * per_run;
+    // smallest count whose Poisson tail is below one in ten thousand
+    bound = 0;
+    term = $exp(-mean);
+    tail = 1.0 - term;
+    while (tail > 1.0e-4) begin
+      bound++;
+      term = term * mean / real'(bound);
+      tail -= term;
+    end
+    sigma = $sqrt(real'(demand) * p * (1.0 - p));
+    rh_report("rh_escape");
+    $display("RH %s %0d demand ACTs, %0d runs ended by a mitigation, %0d escapes, bound %0d (mean %0.3f)",
+             test_name("rh_escape"), demand, mitigated, escapes, bound, mean);
+    $display("RH %s %0d samples, expected %0.1f +- %0.1f", test_name("rh_escape"),
+             samples_after - samples_before, real'(demand) * p, sigma);
+    if (escapes > bound) begin
+      errors++;
+      $display("ERROR %0d escapes, binomial bound %0d", escapes, bound);
+    end
+    if (demand < 1000) begin
+      errors++;
+      $display("ERROR only %0d demand ACTs of the aggressors were seen", demand);
+    end
+    if (real'(samples_after - samples_before) > real'(demand) * p + 5.0 * sigma ||
+        real'(samples_after - samples_before) < real'(demand) * p - 5.0 * sigma) begin
+      errors++;
+      $display("ERROR sample count outside five standard deviations of the sampling probability");
+    end
+  endtask
