@@ -35,6 +35,17 @@
   longint refresh_sets[2][2];
   longint watch_bank = -1;
   int watch_log[$];
+  longint watch_cycle[$];
+  int watch_op[$];
+  int watch_row[$];
+
+  // row timing in cycles as programmed, for the mitigation bound
+  int timing_rcd = 5;
+  int timing_ras = 11;
+  int timing_rp = 6;
+  int timing_rc = 16;
+  int timing_rtp = 3;
+  int attacked_banks = 1;
 
   function automatic longint row_key(int sub, int rank, int bg, int bank, int row);
     return (longint'(sub) << 40) | (longint'(rank) << 30) | (longint'(bg) << 27) | (longint'(bank) << 25) |
@@ -58,12 +69,35 @@
     last_act[sub_bank] = cycle;
   endfunction
 
+  // row commands that touch the watched bank
+  function automatic void note_row_command(int sub, logic [`LH_CMD_W-1:0] word);
+    int op;
+    bit same_rank;
+    bit hit;
+    op = int'(word[3:0]);
+    same_rank = (sub == int'(watch_bank >> 40)) && (int'(word[`LH_C_RANK]) == int'((watch_bank >> 30) & 1));
+    case (op)
+      `LH_OP_ACT, `LH_OP_PRE:
+      hit = row_key(sub, int'(word[`LH_C_RANK]), int'(word[`LH_C_BANK-1:`LH_C_BG]),
+                    int'(word[`LH_C_ROW-1:`LH_C_BANK]), 0) == watch_bank;
+      `LH_OP_PREAB, `LH_OP_REFAB: hit = same_rank;
+      `LH_OP_REFSB: hit = same_rank && int'(word[`LH_C_ROW-1:`LH_C_BANK]) == int'((watch_bank >> 25) & 3);
+      default: hit = 1'b0;
+    endcase
+    if (hit) begin
+      watch_cycle.push_back(cycle);
+      watch_op.push_back(op);
+      watch_row.push_back(int'(word[`LH_C_COL-1:`LH_C_ROW]));
+    end
+  endfunction
+
   always @(posedge clk)
     if (!rst_n) begin
       refresh_sets = '{default: 0};
     end else begin
       for (int s = 0; s < SUBCH; s++) begin
         if (rh_watch && phy_cmd0[s][3:0] == `LH_OP_ACT) note_act(s, phy_cmd0[s]);
+        if (rh_watch && phy_cmd0[s][3:0] != `LH_OP_NOP) note_row_command(s, phy_cmd0[s]);
         // a set of four REFSB counts once, at its last
         if (phy_cmd0[s][3:0] == `LH_OP_REFAB ||
             (phy_cmd0[s][3:0] == `LH_OP_REFSB && phy_cmd0[s][`LH_C_ROW-1:`LH_C_BANK] == 2'd3))
@@ -154,6 +188,11 @@
       dram1.set_timing(kinds[k], nck[k]);
 `endif
     end
+    timing_rcd = rcd;
+    timing_ras = ras;
+    timing_rp = rp;
+    timing_rc = rc;
+    timing_rtp = rtp;
     apb_set(`LH_REG_T_RCD, rcd);
     apb_set(`LH_REG_T_RAS, ras);
     apb_set(`LH_REG_T_RP, rp);
@@ -249,10 +288,68 @@
       errors++;
       $display("ERROR %0d victims reached the protected bound", oracle_violations);
     end
+    check_mitigation_bound(name);
     rh_mitigations = mit_count + mit_sample;
     rh_mitigation_acts = mit_acts;
     rh_to_heavy = to_heavy;
   endtask
+
+  // in the watched bank, every run of mitigation ACTs follows the demand ACT that raised it,
+  // because the bank takes no demand ACT while its queue holds an entry; the PRE after the
+  // last victim of the run must come within B_MIT of that demand ACT
+  function automatic void check_mitigation_bound(string name);
+    longint trigger_at;
+    longint last_pre;
+    int victims;
+    int refreshes;
+    int runs;
+    longint worst;
+    longint worst_bound;
+    bit in_run;
+    trigger_at = -1;
+    in_run = 1'b0;
+    runs = 0;
+    worst = 0;
+    worst_bound = 0;
+    for (int i = 0; i <= watch_cycle.size(); i++) begin
+      bit demand;
+      demand = (i == watch_cycle.size()) ||
+          (watch_op[i] == `LH_OP_ACT && demand_rows.exists(bank_key(watch_bank) | longint'(watch_row[i])));
+      if (demand && in_run) begin
+        longint bound;
+        bound = 8 + 17 + timing_rp +
+            victims * (timing_rc + timing_ras + timing_rp + 2 * attacked_banks + 4) + refreshes * (95 + timing_rp);
+        runs++;
+        if (last_pre - trigger_at > worst) begin
+          worst = last_pre - trigger_at;
+          worst_bound = bound;
+        end
+        if (last_pre - trigger_at > bound) begin
+          errors++;
+          if (errors < 10)
+            $display("ERROR mitigation of %0d victims ends %0d cycles after its trigger ACT at cycle %0d, B_MIT %0d",
+                     victims, last_pre - trigger_at, trigger_at, bound);
+        end
+        in_run = 1'b0;
+      end
+      if (i == watch_cycle.size()) break;
+      if (demand) trigger_at = watch_cycle[i];
+      else if (watch_op[i] == `LH_OP_ACT && trigger_at >= 0) begin
+        if (!in_run) begin
+          victims = 0;
+          refreshes = 0;
+          in_run = 1'b1;
+        end
+        victims++;
+      end else if (in_run && (watch_op[i] == `LH_OP_PRE || watch_op[i] == `LH_OP_PREAB)) begin
+        last_pre = watch_cycle[i];
+      end else if (in_run) begin
+        refreshes++;
+      end
+    end
+    $display("RH %s %0d mitigation runs in the watched bank, longest %0d cycles from trigger to last PRE (B_MIT %0d)",
+             test_name(name), runs, worst, worst_bound);
+  endfunction
 
   task automatic expect_mitigations(string what);
     if (rh_mitigations == 0 || foreign_acts == 0) begin
@@ -367,6 +464,7 @@
     closed_page();
     rh_configure(2, 32, 16, 16384, 8);
     rh_watch = 1'b1;
+    watch_bank = row_key(0, 0, 1, 0, 0);
     wait_boundaries(3, 200000);
     dram0.clear_oracle();
     set_attack(0, {7000, 7003});
@@ -411,6 +509,8 @@
     rh_configure(2, 32, 16, 16384, 8);
     closed_page();
     rh_watch = 1'b1;
+    watch_bank = row_key(0, 0, 1, 0, 0);
+    attacked_banks = 2;
     wait_boundaries(3, 200000);
     dram0.clear_oracle();
     background_on = 1'b1;
@@ -534,6 +634,7 @@
     real percent;
     rh_configure(1, 32, 16, 16384, 8);
     rh_watch = 1'b1;
+    watch_bank = row_key(0, 0, 1, 0, 0);
     wait_boundaries(3, 200000);
     window = 2 * rh_window * T_REFI2_RESET;
     many_sided(1, 6000, 28, 2);
