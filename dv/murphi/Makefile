@@ -3,7 +3,7 @@ CC ?= cc
 THREADS ?= 2
 OUT ?= ../../build/murphi
 
-MODELS := lh_order
+MODELS := lh_order lh_rh_pipe
 
 .PHONY: all $(MODELS)
 .SECONDARY:
