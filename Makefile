@@ -60,6 +60,20 @@ elab:
 model:
 	$(MAKE) -C dv/murphi
 
+# a failed or undecided proof fails, and the checker also runs in verilator
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@sby -f -d $(BUILD)/formal/lh_rh_seq formal/lh_rh_seq.sby prove > $(BUILD)/formal/lh_rh_seq.log 2>&1; \
+		grep -E "summary|DONE" $(BUILD)/formal/lh_rh_seq.log; \
+		grep -qx PASS $(BUILD)/formal/lh_rh_seq/status
+	@$(VERILATOR) --binary --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -Idv/chk --top-module tb_lh_rh_seq \
+		-Mdir $(BUILD)/formal/tb_lh_rh_seq -o Vtb_lh_rh_seq formal/lh_rh_seq.v dv/chk/lh_rh_seq_chk.sv \
+		formal/tb_lh_rh_seq.sv > $(BUILD)/formal/tb_lh_rh_seq.build.log 2>&1 \
+		|| (tail -20 $(BUILD)/formal/tb_lh_rh_seq.build.log; exit 1)
+	@$(BUILD)/formal/tb_lh_rh_seq/Vtb_lh_rh_seq +seed=7 | tee $(BUILD)/formal/tb_lh_rh_seq.log | tail -3; \
+		grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log
+
 mutants:
 	MUTANT_JOBS=$(or $(MUTANT_JOBS),4) scripts/mutants.sh ci
 

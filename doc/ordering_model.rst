@@ -205,3 +205,86 @@ d      ``AGE_CAP`` is 64 and ``SCHED_WM.HIGH`` is 24.     The read returns D2's 
 =====  =================================================  ===============================================
 
 Case c needs patrol scrub, which ``lh_ecc`` does not have yet.
+
+Tracker pipeline model
+======================
+
+The tracker pipeline of one subchannel is checked cycle by cycle by a second
+Murphi model, ``dv/murphi/lh_rh_pipe.m``, which ``make model`` runs after the
+ordering model. Each cycle takes an optional ACT into stage A, a window tick
+of the rank and a fresh HEAVY clear of every sub-bank, in any combination, so
+ACTs to one sub-bank arrive back to back or at any spacing. The model holds the
+RAM, the state and age flops, the stages A to E with exactly the three
+forwarding paths of the architecture (D to C, D to B with priority over E to
+B), and the parity check of RAM data in stage C. Beside it, the same state
+carries the sequential algorithm, in which every boundary and every clear is
+applied to the tables at once and each ACT is counted when it reaches stage C.
+
+Contents
+--------
+
+=========================  =====  =============================================
+quantity                   value  note
+=========================  =====  =============================================
+sub-banks                  2      one rank
+rows per sub-bank          3      one more than the table, so entries collide
+table entries              2
+T, L                       3, 1
+age                        0 to 2
+ACTs per cycle             1      any sub-bank and row, or none
+parity events              any    ``RH_INJECT`` and a stored word going bad
+=========================  =====  =============================================
+
+Rows and sub-banks are scalarsets, so rumur reduces the states by symmetry.
+Words that no later stage C can read, and every copy of a word that has seen
+a boundary beyond what the boundary keeps, are undefined or cut down so that
+stale data does not split states.
+
+Checks
+------
+
+======================================================  ======================
+check                                                   where
+======================================================  ======================
+the word that stage C counts on (after the state,       every ACT in stage C
+age and parity rules) equals the sequential table
+the updated word and the trigger equal those of the     every ACT in stage C
+sequential algorithm
+stage C never counts on a stale or undefined word       every ACT in stage C
+a stored word that went bad is found by the next ACT    every ACT in stage C
+a parity error is found only in a word that went bad    every ACT in stage C
+or carries an injected error
+an idle sub-bank holds the sequential word in the RAM   invariant
+or the state flops
+======================================================  ======================
+
+Because every ACT reaches stage C exactly once and its word is compared with
+the sequential table before and after its update, a count lost or applied
+twice by a forwarding path, a missed clear or a wrong age shows as a
+difference. A trigger is computed in stage C and leaves from stage D whatever
+happens meanwhile, so it is compared in stage C and is not carried further.
+
+What the model leaves out
+-------------------------
+
+* Sampling and the LFSR. A sample changes no table, and the trigger it raises
+  leaves like a count trigger, so the draw adds no state to check.
+* Fail-closed operation, mitigation ACTs and the port charged, which change
+  only the sample decision and the trigger fields.
+* Tracker applies that keep the tables (a new L or a higher T). With T of 3,
+  L can only be 1.
+* A second rank, and ticks of different ranks in one cycle.
+* ``lh_mit`` and the hold rule.
+* Event pulses and telemetry counters.
+
+Decisions
+---------
+
+#. The sequential algorithm counts an ACT under the boundary and clear state of
+   the cycle in which it reaches stage C, which is the cycle in which the
+   architecture makes its update.
+#. A clear in the cycle of a tick leaves the age at 0. In the sequential
+   algorithm the boundary is applied before the clear.
+#. An ACT that finds a parity error is counted on a fresh HEAVY table of age 0.
+#. ``RH_INJECT`` corrupts only the RAM copy of the next word written back.
+   Copies that reach stage C by a forwarding path are clean.

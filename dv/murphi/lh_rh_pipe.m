@@ -7,12 +7,6 @@ const
   T: 3;
   L: 1;
 
-  -- design choices
-  -- stage C also checks the header parity of a forwarded word
-  CHECK_FORWARDED: false;
-  -- an injected parity error must be found by the next ACT to its sub-bank
-  INJECT_FOUND_NEXT: true;
-
 type
   subbank_t: scalarset(SUBBANKS);
   row_t: scalarset(ROWS);
@@ -30,12 +24,14 @@ type
     count: count_t;
   end;
 
-  -- bad stands for any parity error in the word as stored
+  -- bad stands for any parity error in the word as stored, injected for one
+  -- made by RH_INJECT
   word_t: record
     entry: array [entry_t] of entry_rec_t;
     spill: spill_t;
     mode: mode_t;
     bad: boolean;
+    injected: boolean;
   end;
 
   -- ACT in stage B with the RAM data that its stage A read returned
@@ -93,6 +89,7 @@ begin
   w.spill := 0;
   w.mode := m;
   w.bad := false;
+  w.injected := false;
   return w;
 end;
 
@@ -209,6 +206,7 @@ begin
     v.mode := HEAVY;
   end;
   v.bad := w.bad;
+  v.injected := w.injected;
   return v;
 end;
 
@@ -308,16 +306,10 @@ begin
   next_d.valid := false;
   next_e.valid := false;
 
-  -- stage D: RAM write and its copy for stage E
+  -- stage D: its copy for stage E, the RAM write comes after the stage A read
   if d_reg.valid then
-    s := d_reg.subbank;
-    if state[s] = WORD then
-      if d_reg.word.bad & INJECT_FOUND_NEXT then
-        seq_lost[s] := true;
-      end;
-    end;
     next_e.valid := true;
-    next_e.subbank := s;
+    next_e.subbank := d_reg.subbank;
     next_e.word := d_reg.word;
   end;
 
@@ -340,7 +332,7 @@ begin
       if isundefined(w.mode) then
         error "stage C counted on a stale word";
       end;
-      if w.bad & (from_ram | CHECK_FORWARDED) then
+      if w.bad & from_ram then
         found := true;
         w := fresh(HEAVY);
       end;
@@ -349,14 +341,13 @@ begin
       w := after_boundaries(w, age[s]);
     end;
 
-    if found != seq_lost[s] then
-      if found then
-        error "a parity error was found in a good word";
-      else
-        error "an ACT counted on a word with a parity error without finding it";
-      end;
+    if seq_lost[s] & !found then
+      error "an ACT counted on a word with a parity error without finding it";
     end;
-    if seq_lost[s] then
+    if found & !seq_lost[s] & !b_reg.word.injected then
+      error "a parity error was found in a good word";
+    end;
+    if found then
       seq[s] := fresh(HEAVY);
       seq_lost[s] := false;
     end;
@@ -373,8 +364,6 @@ begin
     -- the trigger leaves from stage D whatever happens meanwhile, so it is
     -- checked here and not carried, and a sample changes no table, so the draw
     -- is left out
-    w.bad := inject;
-    inject := false;
     next_d.valid := true;
     next_d.subbank := s;
     next_d.word := w;
@@ -398,8 +387,14 @@ begin
     end;
   end;
 
+  -- only the RAM copy carries an injected parity error
   if d_reg.valid then
     ram[d_reg.subbank] := d_reg.word;
+    if inject & !isundefined(d_reg.word.mode) then
+      ram[d_reg.subbank].bad := true;
+      ram[d_reg.subbank].injected := true;
+    end;
+    inject := false;
   end;
 
   -- state and age flops
