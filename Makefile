@@ -66,7 +66,7 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	@sby -f -d $(BUILD)/formal/lh_rh_seq formal/lh_rh_seq.sby prove > $(BUILD)/formal/lh_rh_seq.log 2>&1; \
 		grep -E "summary|DONE" $(BUILD)/formal/lh_rh_seq.log; \
-		grep -qx PASS $(BUILD)/formal/lh_rh_seq/status
+		grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/lh_rh_seq.log
 	@$(VERILATOR) --binary --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -Idv/chk --top-module tb_lh_rh_seq \
 		-Mdir $(BUILD)/formal/tb_lh_rh_seq -o Vtb_lh_rh_seq formal/lh_rh_seq.v dv/chk/lh_rh_seq_chk.sv \
 		formal/tb_lh_rh_seq.sv > $(BUILD)/formal/tb_lh_rh_seq.build.log 2>&1 \

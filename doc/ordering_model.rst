@@ -288,3 +288,46 @@ Decisions
 #. An ACT that finds a parity error is counted on a fresh HEAVY table of age 0.
 #. ``RH_INJECT`` corrupts only the RAM copy of the next word written back.
    Copies that reach stage C by a forwarding path are clean.
+
+Results
+-------
+
+===============================================  ============  =======  ==================================
+run                                              states        time     result
+===============================================  ============  =======  ==================================
+injected error carried by the forwarded copies   338           <1 s     ``an ACT counted on a word with a
+and required of the next ACT (the ``RH_INJECT``                         parity error without finding it``
+register text)
+as specified, ``RH_INJECT`` left out             over 2.4 M    >330 s   stopped, no error so far
+injected error carried by the forwarded copies   over 5.6 M    >600 s   stopped, no error so far
+and checked in stage C on every word
+===============================================  ============  =======  ==================================
+
+Times are for two threads on the shared host under a load of about 16. The
+model does not yet complete within five minutes at these sizes, so
+``make model`` runs longer than that and no complete result exists. It must be
+cut down further. The model with one table entry and two rows was also larger
+than a five-minute run, which shows that the pipeline registers and the
+parity events, not the table, set its size.
+
+The first run finds the case in which the interface specification and the
+unit description disagree. The register text says that the next ACT to the
+sub-bank finds an injected error, while the unit description corrupts only the
+RAM copy. An ACT issued one to three cycles after the ACT whose word was
+corrupted takes a forwarded copy, finds no error and writes back a good word,
+so the injected error is never seen. ACTs to one sub-bank that close together
+need ``T_RC`` below 4.
+
+Unit tests
+----------
+
+=====  ==============================================  ===============================================
+case   stimulus                                        expected outcome
+=====  ==============================================  ===============================================
+a      ``T_RC`` 1. Write ``RH_INJECT.WORD_PARITY0``,   With the unit description's rule, no parity
+       then two ACTs to one sub-bank one cycle apart,  error, ``RH_PARITY_ERRS`` unchanged, and a third
+       then a third ACT to it 20 cycles later.         ACT counts on the word of the second. Repeat
+                                                       with the second ACT two and three cycles after
+                                                       the first, and with four or more, where the
+                                                       second ACT finds the error.
+=====  ==============================================  ===============================================

@@ -19,6 +19,14 @@ module lh_rh_prove (
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
+  // no initial value, so the watched row is any row and stays it
+  reg watch_sb;
+  reg [3:0] watch_row;
+  always @(posedge clk) begin
+    watch_sb <= watch_sb;
+    watch_row <= watch_row;
+  end
+
   always @* begin
     assume (cfg_l >= 4'd1 && cfg_l <= T / 2);
   end
@@ -63,6 +71,8 @@ module lh_rh_prove (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg_t      (T),
+      .watch_sb   (watch_sb),
+      .watch_row  (watch_row),
       .window_tick(window_tick),
       .clear_all  (clear_all),
       .clear_sb   (clear_sb),

@@ -3,7 +3,7 @@ prove
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 6
 
 [engines]
 prove: smtbmc yices

@@ -37,17 +37,19 @@ module tb_lh_rh_seq;
       .mode_flat(mode_flat), .spill_flat(spill_flat), .table_flat(table_flat)
   );
 
-  lh_rh_seq_chk #(
-      .ENTRIES (4),
-      .SUBBANKS(2),
-      .ROWS    (16)
-  ) u_chk (
-      .clk(clk), .rst_n(rst_n), .cfg_t(T),
-      .window_tick(window_tick), .clear_all(clear_all), .clear_sb(clear_sb),
-      .act_valid(act_valid), .act_sb(act_sb), .act_tag(act_tag),
-      .trig_valid(trig_valid), .trig_sample(trig_sample),
-      .mode_flat(mode_flat), .spill_flat(spill_flat), .table_flat(table_flat)
-  );
+  for (genvar w = 0; w < 32; w++) begin : g_watch
+    lh_rh_seq_chk #(
+        .ENTRIES (4),
+        .SUBBANKS(2),
+        .ROWS    (16)
+    ) u_chk (
+        .clk(clk), .rst_n(rst_n), .cfg_t(T), .watch_sb(1'(w / 16)), .watch_row(4'(w % 16)),
+        .window_tick(window_tick), .clear_all(clear_all), .clear_sb(clear_sb),
+        .act_valid(act_valid), .act_sb(act_sb), .act_tag(act_tag),
+        .trig_valid(trig_valid), .trig_sample(trig_sample),
+        .mode_flat(mode_flat), .spill_flat(spill_flat), .table_flat(table_flat)
+    );
+  end
 
   // hammering of a few rows, rare boundaries, clears and applies
   initial begin
