@@ -64,7 +64,8 @@ model:
 .PHONY: formal
 formal:
 	@mkdir -p $(BUILD)/formal
-	@sby -f -d $(BUILD)/formal/lh_rh_seq formal/lh_rh_seq.sby prove > $(BUILD)/formal/lh_rh_seq.log 2>&1; \
+	@cd formal && sby -f -d $(abspath $(BUILD))/formal/lh_rh_seq lh_rh_seq.sby prove \
+		> $(abspath $(BUILD))/formal/lh_rh_seq.log 2>&1; \
 		grep -E "summary|DONE" $(BUILD)/formal/lh_rh_seq.log; \
 		grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/lh_rh_seq.log
 	@$(VERILATOR) --binary --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -Idv/chk --top-module tb_lh_rh_seq \

@@ -227,8 +227,8 @@ Contents
 quantity                   value  note
 =========================  =====  =============================================
 sub-banks                  2      one rank
-rows per sub-bank          3      one more than the table, so entries collide
-table entries              2
+rows per sub-bank          2      one more than the table, so entries collide
+table entries              1
 T, L                       3, 1
 age                        0 to 2
 ACTs per cycle             1      any sub-bank and row, or none
@@ -295,20 +295,21 @@ Results
 ===============================================  ============  =======  ==================================
 run                                              states        time     result
 ===============================================  ============  =======  ==================================
-injected error carried by the forwarded copies   338           <1 s     ``an ACT counted on a word with a
-and required of the next ACT (the ``RH_INJECT``                         parity error without finding it``
-register text)
-as specified, ``RH_INJECT`` left out             over 2.4 M    >330 s   stopped, no error so far
-injected error carried by the forwarded copies   over 5.6 M    >600 s   stopped, no error so far
-and checked in stage C on every word
+``make model`` (as specified)                    683,620       164 s    no error
+2 entries and 3 rows, injected error carried     338           <1 s     ``an ACT counted on a word with a
+by the forwarded copies and required of the                             parity error without finding it``
+next ACT (the ``RH_INJECT`` register text)
+2 entries and 3 rows, ``RH_INJECT`` left out     over 2.4 M    >330 s   stopped, no error so far
+2 entries and 3 rows, injected error carried     over 5.6 M    >600 s   stopped, no error so far
+by the forwarded copies and checked in stage C
+on every word
 ===============================================  ============  =======  ==================================
 
 Times are for two threads on the shared host under a load of about 16. The
-model does not yet complete within five minutes at these sizes, so
-``make model`` runs longer than that and no complete result exists. It must be
-cut down further. The model with one table entry and two rows was also larger
-than a five-minute run, which shows that the pipeline registers and the
-parity events, not the table, set its size.
+model with two entries and three rows did not complete within five minutes, so
+it was cut down to one entry and two rows, the smallest table at which a row
+misses a full table. Those runs were stopped without an error, which is not a
+result at that size.
 
 The first run finds the case in which the interface specification and the
 unit description disagree. The register text says that the next ACT to the

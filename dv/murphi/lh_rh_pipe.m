@@ -2,8 +2,8 @@
 
 const
   SUBBANKS: 2;
-  ROWS: 3;
-  ENTRIES: 2;
+  ROWS: 2;
+  ENTRIES: 1;
   T: 3;
   L: 1;
 
