@@ -295,7 +295,7 @@ Results
 ===============================================  ============  =======  ==================================
 run                                              states        time     result
 ===============================================  ============  =======  ==================================
-``make model`` (as specified)                    683,620       164 s    no error
+``make model`` (as specified)                    683,620       136 s    no error
 2 entries and 3 rows, injected error carried     338           <1 s     ``an ACT counted on a word with a
 by the forwarded copies and required of the                             parity error without finding it``
 next ACT (the ``RH_INJECT`` register text)
@@ -305,8 +305,9 @@ by the forwarded copies and checked in stage C
 on every word
 ===============================================  ============  =======  ==================================
 
-Times are for two threads on the shared host under a load of about 16. The
-model with two entries and three rows did not complete within five minutes, so
+Times are for two threads on the shared host under a load of about 16.
+``make model`` took 2 minutes 30 seconds for this model, including generation
+and compilation. The model with two entries and three rows did not complete within five minutes, so
 it was cut down to one entry and two rows, the smallest table at which a row
 misses a full table. Those runs were stopped without an error, which is not a
 result at that size.
