@@ -639,8 +639,11 @@ address or any part of one.
 corrupts the stored parity of the active tracker configuration, which the
 tracker then detects (see `Fail-closed operation`_). A write of 1 to
 ``WORD_PARITY0`` or ``WORD_PARITY1`` makes the next tracker word written back
-in that subchannel carry a wrong parity in its header, so the next ACT to that
-sub-bank finds a parity error. ``RH_INJECT`` is refused with PSLVERR once
+in that subchannel carry a wrong parity in its header. Only the RAM copy is
+corrupted, so the error is found by the next ACT to that sub-bank that issues
+four or more cycles after the ACT that made the word (earlier ones are given
+the word by forwarding, and their write-back replaces the bad copy). An
+injected word whose sub-bank is made fresh before it is read is never found. ``RH_INJECT`` is refused with PSLVERR once
 ``LOCK`` is set.
 
 Reliability (direct)
