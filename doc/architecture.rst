@@ -200,7 +200,10 @@ mode starts at the high watermark, when no queued read is free to issue (none is
 queued, or every one waits on a write), for an urgent write, or when a write has
 passed the age cap. It ends at the low watermark, when no queued write has been
 ready for 16 cycles while a read is ready, or when a read has passed the age
-cap.
+cap. In write mode a demand read may take the column slot in a cycle in which no
+eligible write has its row open, because the writes then wait for row commands
+and the bus would otherwise idle. Its readiness includes the write-to-read
+turnaround, and the next write waits only ``T_RTW``.
 When a read and a write are both past the age cap, the modes alternate in runs
 of at most ``RANK_RUN`` CAS commands. The column picker stays on one rank while
 it has ready CAS commands, and switches after ``RANK_RUN`` commands.
@@ -215,6 +218,12 @@ are added. Readiness vectors are registered, so readiness is ANDed with masks
 decoded from the issue register. A bank is closed in two steps: a registered
 closing bit masks CAS readiness to the bank first, and the PRE issues no
 earlier than the next cycle.
+
+A bank is closed for a miss of the current mode only when no hit of either mode
+is queued to its open row. A bank whose idle timer (``PAGE.IDLE_CLOSE``) has
+expired is closed unless hits of the current mode are queued, or hits of the
+other mode are queued and no miss of the current mode waits for the bank. The
+open-page policy never closes on the idle timer.
 
 Clock gating and reset
 ----------------------

@@ -108,8 +108,9 @@ the known-issues list.
        mode never ends, and a benign port keeps about 17% of its bandwidth.
      - missed target
      - Per-port occupancy caps, and write mode also ends when no queued write
-       can issue while reads wait.
-     - ``subch_wm_exit``, failing (known issue)
+       can issue while reads wait. In write mode a read takes the column slot
+       while no write has its row open.
+     - ``subch_wm_exit``
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The

@@ -100,7 +100,10 @@ module lh_sched_col #(
   // column choice in the current mode
   wire pick_merge = ~write_mode_reg & merge_found & ~(rq_found & rq_aged) &
       (merge_urgent | merge_aged | ~rq_found);
-  wire pick_read = ~write_mode_reg & rq_found & ~pick_merge;
+  // a read may also take a write-mode cycle while no write has its row open, because the
+  // writes then wait for row commands and the bus would idle
+  wire write_hits = |wq_rank_waiting;
+  wire pick_read = rq_found & ~pick_merge & (~write_mode_reg | ~write_hits);
   wire pick_write = write_mode_reg & wr_found;
   wire pick_any = run & (pick_merge | pick_read | pick_write);
 
@@ -168,7 +171,7 @@ module lh_sched_col #(
       end else if ((pick_any || !mode_found) && mode_run_reg != 8'hFF) begin
         mode_run_reg <= mode_run_reg + 8'd1;
       end
-      if (write_mode_reg && !wr_found && (rq_found || merge_found) && write_next) begin
+      if (write_mode_reg && !wr_found && !pick_read && (rq_found || merge_found) && write_next) begin
         stall_reg <= (stall_reg != 5'h1F) ? stall_reg + 5'd1 : stall_reg;
       end else begin
         stall_reg <= 5'd0;

@@ -99,8 +99,6 @@ reason, and CI reports them as skipped. At the time of writing:
   so the partial-write urgency rule is not met yet.
 - `top_reduced_seq_bw`: 83.7% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
-- `subch_wm_exit`: a reader keeps 42% of its bandwidth beside two writers to
-  one bank of the other rank, below the test's 50% bound.
 
 Other known weaknesses and gaps:
 
