@@ -183,7 +183,12 @@ Ordering rules
    the WR merges the port's bytes over it. Younger requests to the line wait
    behind it under rules 2 and 3. Until its merge data has returned, the
    urgency of a partial write applies to its merge read and holds the
-   scheduler in read mode for it. Only then can it force write mode.
+   scheduler in read mode for it. Only then can it force write mode. A
+   partial write that has become the oldest write in the queue presses for
+   its merge read in the same way without being urgent, because write mode
+   cannot drain it and a stream of full-line writes would otherwise keep
+   write mode until the age cap. A pressing merge read is preferred by the
+   merge and activate picks, and its activate goes ahead of read activates.
 5. A read and a write to one line that are both outstanding complete in either
    order.
 6. Reads to one line issue in insertion order. An older read that holds back a

@@ -202,6 +202,7 @@ module lh_sched #(
   wire merge_aged;
   wire merge_urgent;
   wire wq_act_found;
+  wire wq_act_urgent;
   wire [`LH_A_W-1:0] wq_act_addr;
   wire [`LH_WQ_DEPTH-1:0] wq_valid;
   wire [`LH_WQ_DEPTH-1:0] wq_hit;
@@ -252,6 +253,7 @@ module lh_sched #(
       .merge_aged(merge_aged),
       .merge_urgent(merge_urgent),
       .act_found(wq_act_found),
+      .act_urgent(wq_act_urgent),
       .act_addr(wq_act_addr),
       .entry_valid(wq_valid),
       .entry_hit(wq_hit),
@@ -304,6 +306,7 @@ module lh_sched #(
       .rq_act_found(rq_act_found),
       .rq_act_addr(rq_act_addr),
       .wq_act_found(wq_act_found),
+      .wq_act_urgent(wq_act_urgent),
       .wq_act_addr(wq_act_addr),
       .bank_open(bank_open),
       .bank_row(bank_row),

@@ -25,6 +25,7 @@ module lh_sched_row #(
     input  wire                           rq_act_found,
     input  wire [`LH_A_W-1:0]             rq_act_addr,
     input  wire                           wq_act_found,
+    input  wire                           wq_act_urgent,
     input  wire [`LH_A_W-1:0]             wq_act_addr,
     input  wire [BANKS-1:0]               bank_open,
     input  wire [BANKS*`LH_ROW_W-1:0]     bank_row,
@@ -288,10 +289,11 @@ module lh_sched_row #(
       end
     end
 
-    // the write queue offers only entries of the current mode (writes, or merge reads in read mode).
-    // A read activate in write mode goes only to a bank without write work, because a write miss
-    // would close it again before its column command.
-    if (write_mode ? wq_act_found : !rq_act_found) begin
+    // the write queue offers only entries of the current mode (writes, or merge reads in read mode),
+    // and in read mode it goes first with a pressing merge read. A read activate in write mode goes
+    // only to a bank without write work, because a write miss would close it again before its
+    // column command.
+    if (write_mode ? wq_act_found : (!rq_act_found || wq_act_urgent)) begin
       act_take = wq_act_found;
       act_addr = wq_act_addr;
     end else begin

@@ -43,6 +43,7 @@ module lh_sched_wq #(
     output reg                                 merge_aged,
     output reg                                 merge_urgent,
     output wire                                act_found,
+    output wire                                act_urgent,
     output reg  [`LH_A_W-1:0]                  act_addr,
     output wire [DEPTH-1:0]                    entry_valid,
     output wire [DEPTH-1:0]                    entry_hit,
@@ -208,6 +209,17 @@ module lh_sched_wq #(
   wire [DEPTH-1:0] live = valid_reg & ~drop_reg;
   wire [DEPTH-1:0] data_ready = ~partial_reg | merge_done_reg;
 
+  // a partial write that is urgent, or the oldest write left, presses for its merge read,
+  // because write mode cannot drain it and a stream of full-line writes would keep it waiting
+  reg [DEPTH-1:0] first_write;
+  wire [DEPTH-1:0] pressing = urgent_reg | (partial_reg & first_write);
+
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      first_write[i] = ~|(live & older[i*DEPTH+:DEPTH]);
+    end
+  end
+
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       bank_flat[i*BANK_IDX_W+:BANK_IDX_W] = addr_reg[i][`LH_A_BANK+:BANK_IDX_W];
@@ -245,7 +257,7 @@ module lh_sched_wq #(
       .LEVELS(MERGE_LEVELS)
   ) u_merge_pick (
       .candidate(merge_candidate),
-      .prefer({class_low, class_high, urgent_reg, aged_reg}),
+      .prefer({class_low, class_high, pressing, aged_reg}),
       .older(older),
       .winner(merge_winner),
       .found(merge_found)
@@ -256,7 +268,7 @@ module lh_sched_wq #(
       .LEVELS(ACT_LEVELS)
   ) u_act_pick (
       .candidate(act_candidate),
-      .prefer({class_low, class_high, urgent_reg, aged_reg}),
+      .prefer({class_low, class_high, pressing, aged_reg}),
       .older(older),
       .winner(act_winner),
       .found(act_found)
@@ -294,7 +306,7 @@ module lh_sched_wq #(
         merge_idx = merge_idx | i[IDX_W-1:0];
         merge_addr = merge_addr | addr_reg[i];
         merge_aged = merge_aged | aged_reg[i];
-        merge_urgent = merge_urgent | urgent_reg[i];
+        merge_urgent = merge_urgent | pressing[i];
       end
       if (act_winner[i]) begin
         act_addr = act_addr | addr_reg[i];
@@ -636,8 +648,9 @@ module lh_sched_wq #(
   assign urgent_any = |(live & ~wdep_reg & data_ready & urgent_reg);
   assign aged_any = |(live & aged_reg & ~wdep_reg & data_ready);
   assign merge_any = |(live & partial_reg & ~merge_issued_reg & ~wdep_reg) & ~&line_busy_reg;
-  assign merge_hold = |(live & partial_reg & urgent_reg & ~wdep_reg &
+  assign merge_hold = |(live & partial_reg & pressing & ~wdep_reg &
       ((~merge_issued_reg & {DEPTH{~&line_busy_reg}}) | (merge_issued_reg & ~merge_done_reg)));
+  assign act_urgent = |(act_candidate & pressing);
   assign release_valid = {release_drop_reg, release_take_reg};
   assign release_idx = {release_drop_idx_reg, release_take_idx_reg};
   assign wr_line_valid = line_valid_reg;
