@@ -9,6 +9,9 @@ WAIVERS=dv/mutants/waivers.tsv
 WORK=${MUTANT_WORK:-build/mutants}
 JOBS=${MUTANT_JOBS:-2}
 TIMEOUT=${MUTANT_TIMEOUT:-300}
+RESULTS=${MUTANT_RESULTS:-build/results}
+# extra make variables for the mutant builds, which favour build time over simulation speed
+BUILD_VARS=${MUTANT_BUILD_VARS:-SUBCH_CFLAGS=-O0}
 HEADER=$'id\tunit\tfile\tline\tkind\told\tnew\ttest'
 
 die() {
@@ -158,11 +161,13 @@ cmd_draw() {
 # build one test against an rtl folder and run it, prints PASS, FAIL or NOBUILD
 build_and_run() {
   local test=$1 rtldir=$2 build=$3 log=$4 line bin args
-  line=$(make -n --no-print-directory BUILD="$build" RTLDIR="$rtldir" "test-$test" 2>/dev/null |
+  # shellcheck disable=SC2086
+  line=$(make -n --no-print-directory BUILD="$build" RTLDIR="$rtldir" $BUILD_VARS "test-$test" 2>/dev/null |
     grep 'scripts/run_test.sh' | sed 's/^.*scripts\/run_test.sh/scripts\/run_test.sh/' | tail -1)
   [ -n "$line" ] || { echo NOTEST; return; }
   read -r _ _ bin args <<< "$line"
-  if ! make --no-print-directory BUILD="$build" RTLDIR="$rtldir" JOBS=2 "$bin" > "$log.build" 2>&1; then
+  # shellcheck disable=SC2086
+  if ! make --no-print-directory BUILD="$build" RTLDIR="$rtldir" JOBS=2 $BUILD_VARS "$bin" > "$log.build" 2>&1; then
     echo NOBUILD
     return
   fi
@@ -178,6 +183,17 @@ build_and_run() {
   fi
 }
 
+# the tests of a row, comma separated, run in order on one build until one fails
+run_tests() {
+  local tests=$1 rtldir=$2 build=$3 logdir=$4 test result=NOTEST
+  for test in ${tests//,/ }; do
+    result=$(build_and_run "$test" "$rtldir" "$build" "$logdir/$test.log")
+    echo "$test $result" >> "$logdir/tests"
+    [ "$result" = PASS ] || break
+  done
+  echo "$result"
+}
+
 # the unmutated rtl must pass the test, or a kill means nothing
 baseline() {
   local test=$1 dir=$WORK/base/$test result
@@ -186,14 +202,14 @@ baseline() {
     return
   fi
   # a result of make test from this checkout serves as the baseline
-  if [ -f "build/results/$test" ] && [ -z "$(git status --porcelain -- rtl 2>/dev/null)" ]; then
+  if [ -f "$RESULTS/$test" ] && [ -z "$(git status --porcelain -- rtl 2>/dev/null)" ]; then
     mkdir -p "$dir"
-    cat "build/results/$test" > "$dir/result"
+    cat "$RESULTS/$test" > "$dir/result"
     cat "$dir/result"
     return
   fi
   mkdir -p "$dir"
-  result=$(build_and_run "$test" rtl "$dir/build" "$dir/run.log")
+  result=$(build_and_run "$test" rtl "$WORK/base/build" "$dir/run.log")
   echo "$result" > "$dir/result"
   echo "$result"
 }
@@ -208,10 +224,13 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
 
-  local copy=$dir/${file}
+  local copy=$dir/${file} base=PASS one
+  for one in ${test//,/ }; do
+    [ "$(baseline "$one")" = PASS ] || base=FAIL
+  done
   if [ "$(sed -n "${line}p" "$copy")" != "$old" ]; then
     result=GONE
-  elif [ "$(baseline "$test")" != PASS ]; then
+  elif [ $base != PASS ]; then
     result=BASEFAIL
   else
     NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$copy" > "$copy.tmp" &&
@@ -221,7 +240,7 @@ run_one() {
       $(sed "s|^rtl/|$dir/rtl/|" rtl/lh_top.f) > "$dir/slang.log" 2>&1; then
       result=NOBUILD
     else
-      case $(build_and_run "$test" "$dir/rtl" "$dir/build" "$dir/run.log") in
+      case $(run_tests "$test" "$dir/rtl" "$dir/build" "$dir") in
       PASS) result=SURVIVED ;;
       FAIL) result=KILLED ;;
       TIMEOUT) result=TIMEOUT ;;
@@ -245,7 +264,8 @@ cmd_run() {
 
   # baselines first, so parallel rows never build the same one
   local test
-  for test in $(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE"; done | sort -u); do
+  for test in $(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE"; done |
+    tr ',' '\n' | sort -u); do
     echo "baseline $test $(baseline "$test")"
   done
   printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} "$0" one {}

@@ -7,7 +7,9 @@ SUBCH_CHK = $(wildcard dv/chk/lh_sched_chk.sv dv/chk/lh_bank_chk.sv dv/chk/lh_re
 SUBCH_SRC = dv/cmodel/lh_cmodel_mem.c dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv \
 	dv/tb/tb_lh_subch.sv $(SUBCH_CHK) $(SUBCH_RTL)
 
-$(eval $(call vtest,subch_random,tb_lh_subch,$(SUBCH_SRC),+mode=random +seed=31))
+# SUBCH_CFLAGS adds compiler flags, -O0 for the mutant runs to shorten the C++ compile
+SUBCH_CFLAGS ?=
+$(eval $(call vtest,subch_random,tb_lh_subch,$(SUBCH_SRC),+mode=random +seed=31,$(if $(SUBCH_CFLAGS),-CFLAGS $(SUBCH_CFLAGS))))
 
 # subch_mode(name, plusargs): a mode that runs the binary of subch_random
 define subch_mode
@@ -30,3 +32,4 @@ $(eval $(call subch_mode,subch_single_writer,+mode=single_writer +seed=40))
 $(eval $(call subch_mode,subch_urgency_pass,+mode=urgency_pass +seed=41))
 $(eval $(call subch_mode,subch_ue,+mode=ue +seed=42))
 $(eval $(call subch_mode,subch_phy_err,+mode=phy_err +seed=43))
+$(eval $(call subch_mode,subch_act_rate,+mode=act_rate +seed=44))

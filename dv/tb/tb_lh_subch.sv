@@ -265,6 +265,9 @@ module tb_lh_subch;
   longint rd_count;
   longint wr_count;
   longint first_cas;
+  longint act_count;
+  longint first_act;
+  longint last_act;
   int refab_count[RANKS];
   int refsb_count[RANKS];
 
@@ -598,9 +601,13 @@ module tb_lh_subch;
       $display("cmd %0d: %h %h", now, m_phy_cmd0, m_phy_cmd1);
     op = int'(m_phy_cmd0[`LH_C_PHASE-1:`LH_C_OP]);
     r = int'(m_phy_cmd0[`LH_C_RANK]);
-    if (op == int'(`LH_OP_ACT))
+    if (op == int'(`LH_OP_ACT)) begin
       open_row[r][m_phy_cmd0[`LH_C_BANK-1:`LH_C_BG]][m_phy_cmd0[`LH_C_ROW-1:`LH_C_BANK]] =
           int'(m_phy_cmd0[`LH_C_COL-1:`LH_C_ROW]);
+      if (first_act < 0) first_act = now;
+      last_act = now;
+      act_count++;
+    end
     if (op == int'(`LH_OP_REFAB)) refab_count[r]++;
     if (op == int'(`LH_OP_REFSB)) refsb_count[r]++;
 
@@ -1060,6 +1067,48 @@ module tb_lh_subch;
     if (kept < 0.5) fail($sformatf("reader kept %0.2f of its bandwidth beside two writers", kept));
   endtask
 
+  // row misses on every bank of both ranks under closed page, so that the activate rate is set
+  // by tRRD_S and tFAW alone: RANKS * min(1 / tRRD_S, 4 / tFAW) per cycle
+  task automatic act_rate_phase(string what, int rrd_s, int rrd_l, int faw, int row_base);
+    real ideal;
+    real rate_seen;
+    cfg_t_rrd_s = 8'(rrd_s);
+    cfg_t_rrd_l = 8'(rrd_l);
+    cfg_t_faw = 8'(faw);
+    act_count = 0;
+    first_act = -1;
+    last_act = -1;
+    ports_done = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      fork
+        automatic int port = p;
+        begin
+          for (int i = 0; i < 400; i++) begin
+            int n;
+            wait_room(port, 4);
+            n = i * PORTS + port;
+            void'(add_read(port, make_addr(n % RANKS, (n / RANKS) % BGS, (n / (RANKS * BGS)) % 4,
+                                           row_base + n / (RANKS * BGS * 4), n % 128), 0));
+          end
+          ports_done++;
+        end
+      join_none
+    end
+    while (ports_done < PORTS) tick();
+    drain(what, 40000);
+    ideal = real'(RANKS) * ((1.0 / rrd_s < 4.0 / faw) ? 1.0 / rrd_s : 4.0 / faw);
+    rate_seen = real'(act_count - 1) / real'(last_act - first_act);
+    $display("%s: %0d activates in %0d cycles, %0.3f per cycle, ideal %0.3f", what, act_count,
+             last_act - first_act, rate_seen, ideal);
+    if (rate_seen < 0.9 * ideal)
+      fail($sformatf("%s: activate rate %0.3f below 0.9 of %0.3f", what, rate_seen, ideal));
+  endtask
+
+  task automatic mode_act_rate();
+    act_rate_phase("act_rate rrd", 4, 4, 16, 100);
+    act_rate_phase("act_rate faw", 1, 2, 16, 300);
+  endtask
+
   // other ports keep one direction busy while port 0 runs the case
 
   task automatic background(int port, bit writes, int rank, int row_base);
@@ -1353,6 +1402,9 @@ module tb_lh_subch;
     rd_count = 0;
     wr_count = 0;
     first_cas = -1;
+    act_count = 0;
+    first_act = -1;
+    last_act = -1;
     read_ids = 0;
     write_ids = 0;
     reads_checked = 0;
@@ -1381,6 +1433,10 @@ module tb_lh_subch;
       end
       "ref_ab": config_refresh(0, 0, 1, 1, 320, 624, 0);
       "ref_sb": config_refresh(1, 1, 2, 2, 1248, 624, 1);
+      "act_rate": begin
+        config_refresh(1, 1, 4, 4, 65535, 65535, 0);
+        cfg_page_policy = 2'd2;
+      end
       default: ;
     endcase
 
@@ -1408,6 +1464,7 @@ module tb_lh_subch;
       "urgency_pass": mode_urgency_pass();
       "ue": mode_ue();
       "phy_err": mode_phy_err();
+      "act_rate": mode_act_rate();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
