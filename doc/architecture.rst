@@ -399,7 +399,8 @@ m_phy_rdata_valid        in     1
 m_phy_rdata              in     640
 m_phy_init_done          in     1
 init_done                out    1           registered init done
-idle                     out    1           both queues and the merge path empty
+idle                     out    1           both queues, the merge path and every
+                                            written burst up to the PHY are empty
 ecc_ce_event             out    1
 ecc_ue_event             out    1
 phy_err_event            out    1
@@ -407,7 +408,10 @@ phy_err_event            out    1
 
 The command words on ``m_phy_cmd0`` and ``m_phy_cmd1`` come straight from the
 issue register, so cycle n of the PHY timing rules is the cycle in which the
-issue register holds the command.
+issue register holds the command. ``idle`` counts every WR and WRA from the
+issue register until its burst leaves on ``m_phy_wdata``, because the write
+queue frees an entry at its WR and an apply must not change WL under data in
+flight.
 
 lh_ref
 ~~~~~~

@@ -116,9 +116,5 @@ Other known weaknesses and gaps:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- The subchannel reports idle, and so STATUS.QUIESCENT can rise, while a
-  written burst is still in the encoder and the PHY write delay line. A timing
-  apply in that window could change WL under data in flight. The
-  specification requires every accepted write to have reached the DRAM.
 - CI takes longer than the ten minutes aimed at, mostly in Verilator builds of
   the subchannel and top-level testbenches.
