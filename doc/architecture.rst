@@ -193,7 +193,12 @@ Ordering rules
    the WR merges the port's bytes over it. Younger requests to the line wait
    behind it under rules 2 and 3. Until its merge data has returned, the
    urgency of a partial write applies to its merge read and holds the
-   scheduler in read mode for it. Only then can it force write mode.
+   scheduler in read mode for it. Only then can it force write mode. A
+   partial write that has become the oldest write in the queue presses for
+   its merge read in the same way without being urgent, because write mode
+   cannot drain it and a stream of full-line writes would otherwise keep
+   write mode until the age cap. A pressing merge read is preferred by the
+   merge and activate picks, and its activate goes ahead of read activates.
 5. A read and a write to one line that are both outstanding complete in either
    order.
 6. Reads to one line issue in insertion order. An older read that holds back a
@@ -210,7 +215,10 @@ mode starts at the high watermark, when no queued read is free to issue (none is
 queued, or every one waits on a write), for an urgent write, or when a write has
 passed the age cap. It ends at the low watermark, when no queued write has been
 ready for 16 cycles while a read is ready, or when a read has passed the age
-cap.
+cap. In write mode a demand read may take the column slot in a cycle in which no
+eligible write has its row open, because the writes then wait for row commands
+and the bus would otherwise idle. Its readiness includes the write-to-read
+turnaround, and the next write waits only ``T_RTW``.
 When a read and a write are both past the age cap, the modes alternate in runs
 of at most ``RANK_RUN`` CAS commands. The column picker stays on one rank while
 it has ready CAS commands, and switches after ``RANK_RUN`` commands.
@@ -225,6 +233,12 @@ are added. Readiness vectors are registered, so readiness is ANDed with masks
 decoded from the issue register. A bank is closed in two steps: a registered
 closing bit masks CAS readiness to the bank first, and the PRE issues no
 earlier than the next cycle.
+
+A bank is closed for a miss of the current mode only when no hit of either mode
+is queued to its open row. A bank whose idle timer (``PAGE.IDLE_CLOSE``) has
+expired is closed unless hits of the current mode are queued, or hits of the
+other mode are queued and no miss of the current mode waits for the bank. The
+open-page policy never closes on the idle timer.
 
 ECC and reliability
 -------------------
@@ -548,7 +562,8 @@ m_phy_rdata_valid        in     1
 m_phy_rdata              in     640
 m_phy_init_done          in     1
 init_done                out    1           registered init done
-idle                     out    1           both queues and the merge path empty
+idle                     out    1           both queues, the merge path and every
+                                            written burst up to the PHY are empty
 ecc_ce_event             out    1
 ecc_ue_event             out    1
 phy_err_event            out    1
@@ -560,7 +575,10 @@ ecc_event                out    39
 
 The command words on ``m_phy_cmd0`` and ``m_phy_cmd1`` come straight from the
 issue register, so cycle n of the PHY timing rules is the cycle in which the
-issue register holds the command.
+issue register holds the command. ``idle`` counts every WR and WRA from the
+issue register until its burst leaves on ``m_phy_wdata``, because the write
+queue frees an entry at its WR and an apply must not change WL under data in
+flight.
 
 lh_ref
 ~~~~~~

@@ -216,6 +216,7 @@ module lh_sched #(
   wire merge_aged;
   wire merge_urgent;
   wire wq_act_found;
+  wire wq_act_urgent;
   wire [`LH_A_W-1:0] wq_act_addr;
   wire [1:0] wq_act_port;
   wire [`LH_WQ_DEPTH-1:0] wq_valid;
@@ -267,6 +268,7 @@ module lh_sched #(
       .merge_aged(merge_aged),
       .merge_urgent(merge_urgent),
       .act_found(wq_act_found),
+      .act_urgent(wq_act_urgent),
       .act_addr(wq_act_addr),
       .act_port(wq_act_port),
       .entry_valid(wq_valid),
@@ -323,6 +325,7 @@ module lh_sched #(
       .rq_act_addr(rq_act_addr),
       .rq_act_port(rq_act_port),
       .wq_act_found(wq_act_found),
+      .wq_act_urgent(wq_act_urgent),
       .wq_act_addr(wq_act_addr),
       .wq_act_port(wq_act_port),
       .mit_valid(mit_valid),

@@ -99,8 +99,6 @@ reason, and CI reports them as skipped. At the time of writing:
   so the partial-write urgency rule is not met yet.
 - `top_reduced_seq_bw`: 83.7% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
-- `subch_wm_exit`: a reader keeps 42% of its bandwidth beside two writers to
-  one bank of the other rank, below the test's 50% bound.
 
 Other known weaknesses and gaps:
 
@@ -118,9 +116,5 @@ Other known weaknesses and gaps:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- The subchannel reports idle, and so STATUS.QUIESCENT can rise, while a
-  written burst is still in the encoder and the PHY write delay line. A timing
-  apply in that window could change WL under data in flight. The
-  specification requires every accepted write to have reached the DRAM.
 - CI takes longer than the ten minutes aimed at, mostly in Verilator builds of
   the subchannel and top-level testbenches.
