@@ -94,9 +94,9 @@ formal proofs are not run yet.
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and CI reports them as skipped. At the time of writing:
 
-- `top_partial_urgent`, `top_reduced_partial_urgent`: a partial write beside
-  three ports streaming full-line writes completes only when the age cap fires,
-  so the partial-write urgency rule is not met yet.
+- `top_partial_urgent`: the fix that lets a partial write beside three ports
+  streaming full-line writes complete before the age cap passes in the reduced
+  build and has not been run in the full build yet.
 - `top_reduced_seq_bw`: 83.7% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 
