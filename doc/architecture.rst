@@ -38,11 +38,10 @@ lh_sched        2      insertion, queues, ordering, pickers, issue register
 lh_bank         2      bank, bank-group and rank timers, readiness vectors
 lh_ref          2      refresh credits, requests and urgency
 lh_phy          2      command output, write data delay, read tag pipe
-lh_ecc          2      RS(10,8) encoder, decoder with erasure, read address pipe
+lh_ecc          2      RS(10,8) encoder and decoder
 lh_rh           2      Rowhammer tracker, one word per sub-bank
 lh_mit          2      mitigation queues and their row commands
 lh_csr_rh       1      tracker registers, fail-closed, telemetry, metering
-lh_csr_ras      1      marks, automatic marking, error log, RAS counters
 lh_ram_1r1w     many   RAM wrapper (behavioural, or ASAP7 register files)
 lh_clock_gate   many   latch-based clock gate with test enable
 lh_sync         1      two-flop synchronizer
@@ -226,10 +225,10 @@ it has ready CAS commands, and switches after ``RANK_RUN`` commands.
 Row pick
 ~~~~~~~~
 
-Row priority is: refresh at its postponement bound, precharges and activates
-for demand entries in column priority order, refresh pull-in when idle. Further
-requesters (mitigation, power-down and self-refresh) join this picker as they
-are added. Readiness vectors are registered, so readiness is ANDed with masks
+Row priority is: refresh at its postponement bound, mitigation activates,
+precharges and activates for demand entries in column priority order, refresh
+pull-in when idle. Power-down and self-refresh commands will join this picker
+as further requesters. Readiness vectors are registered, so readiness is ANDed with masks
 decoded from the issue register. A bank is closed in two steps: a registered
 closing bit masks CAS readiness to the bank first, and the PRE issues no
 earlier than the next cycle.
@@ -908,10 +907,13 @@ many refreshes in normal mode and twice as many in fine-granularity mode.
 Units not yet built
 -------------------
 
-The patrol scrub (``lh_scrub``) and the power manager
-(``lh_pm``) are not built yet. The rules below are fixed already,
-because the units that are built must leave room for them.
+Erasure decoding, device marking, the error log and its registers
+(``lh_csr_ras``, ``lh_ecc_addr``), the patrol scrub (``lh_scrub``) and the
+power manager (``lh_pm``) are not built yet. The ECC and reliability section
+above describes their planned design, and ``lh_ecc`` still decodes without
+erasure. The rules below are fixed already, because the units that are built
+must leave room for them.
 
 * Every clock-gate enable includes the active reset (see above).
-* The row picker takes mitigation, power-down and self-refresh commands as
-  further requesters.
+* The row picker takes power-down and self-refresh commands as further
+  requesters, after mitigation.
