@@ -9,16 +9,18 @@ reset.
 ```
  s_axi0..3 ──► lh_axi ×4 ──► lh_map ×8 ──► VOQ per subchannel
    (ROB, WDB, ID order,     (read and            │
-    QoS, B and R)            write lanes)        ▼
-      ▲                     lh_subch[s]: insert ─► lh_sched ◄─► lh_bank
-      │                                            │    ▲        lh_ref
-      │                               row + column │    │ merge
-      │                                   slots    ▼    │
+    QoS, B and R,            write lanes)        ▼
+    throttle)               lh_subch[s]: insert ─► lh_sched ◄─► lh_bank
+      ▲                                            │    ▲        lh_ref
+      │                               row + column │    │ merge    │ window
+      │                                   slots    ▼    │          ▼
+      │                         lh_mit ◄── lh_rh ◄── ACT tap   (tracker)
+      │                           └── mitigation ACTs ──► row picker
       └──── ret ◄── lh_ecc decode ◄──────────── lh_phy ──► m_phy0/1
                     lh_ecc encode ─────────────────▲
  s_apb ─► lh_csr (shadow and apply, lock, counters, irq)
+          lh_csr_rh (tracker group, fail-closed, telemetry, metering)
 ```
-
 ## Features
 
 - Four AXI4 slave ports with INCR, WRAP and FIXED bursts of up to 256 beats,
@@ -40,12 +42,23 @@ reset.
   per codeword, with a cross-codeword device check.
 - PHY read error recovery: reads in flight complete as uncorrectable, and no
   late return is taken for a later read's data.
-- APB4 registers with shadow and apply, a lock bit, event counters and an
-  interrupt, described for software by `sw/lh_regs.h`.
+- Per-sub-bank Rowhammer tracking (256 sub-banks per subchannel): a 24-entry
+  Misra-Gries table per sub-bank in one RAM word, a four-stage pipelined
+  read-modify-write with forwarding that takes one ACT per cycle, LIGHT, HEAVY
+  and OVERLAP modes with lazy window boundaries, LFSR sampling in heavy mode,
+  fail-closed configuration and word parity.
+- Mitigation queues of four entries per bank at blast radius 1 or 2, with the
+  hold rule for demand ACTs, widening of the entry in service, and mitigation
+  ACTs in the row picker after a refresh at its bound. Mitigation ACTs are
+  charged to the port that caused them, and a port over its budget is
+  throttled.
+- APB4 registers with shadow and apply, a lock bit, event counters, tracker
+  telemetry and an interrupt, described for software by `sw/lh_regs.h`.
 
-Not built yet: the Rowhammer tracker, mitigation queues and metering, patrol
-scrub, erasure decoding and the error log, power-down, self-refresh and clock
-gating, and telemetry. They are listed under known issues.
+Not built yet: patrol scrub, erasure decoding, device marking and the error
+log (specified in the interface specification's Reliability section, whose
+registers answer PSLVERR for now), power-down, self-refresh and clock gating.
+They are listed under known issues.
 
 ## Documents
 
@@ -55,7 +68,7 @@ gating, and telemetry. They are listed under known issues.
 | doc/architecture.rst | units, records, unit ports and pipelines |
 | doc/verification.rst | reference models, test list and cover points |
 | doc/verification_mutants.rst | the mutation flow |
-| doc/ordering_model.rst | the Murphi model of the ordering rules |
+| doc/ordering_model.rst | the Murphi models of the ordering rules and the tracker pipeline |
 | doc/design_review.rst | review findings with their fixes and tests |
 | sw/lh_regs.h | register header for software, also used by the testbench |
 
@@ -68,8 +81,9 @@ test command, which CI runs, is:
 make lint test elab mutants
 ```
 
-`make test-NAME` runs one test. `make model` runs the ordering model outside
-CI, and needs the Debian package rumur.
+`make test-NAME` runs one test. `make model` runs the Murphi models (the
+ordering rules and the tracker pipeline) outside CI, and needs the Debian
+package rumur. `make formal` runs the SymbiYosys proof outside CI.
 
 ## Results
 
