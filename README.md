@@ -109,10 +109,11 @@ Other known weaknesses and gaps:
   `dv/mutants/table.tsv` but not run in CI. Each needs its own build of the
   subchannel testbench (about 7 minutes at -O0 on a loaded machine), after
   which all subchannel modes that a row names run on that build in seconds.
-  Not every row has been run yet. By reading, m016 and m018 are equivalent
-  (a condition that both builds evaluate alike, and a bank index that is only
-  read in same-bank mode), m026 is equivalent once the scheduler runs, and
-  m015 and m017 only slow activates down, which `subch_act_rate` measures.
+  m015 and m017, which only slow activates down, survive `subch_closes` and
+  are killed by `subch_act_rate`. The other rows have not been run yet. By
+  reading, m016 and m018 are equivalent (a condition that both builds evaluate
+  alike, and a bank index that is only read in same-bank mode), and m026 is
+  equivalent once the scheduler runs.
 - No synthesis or static timing has been run. The longest expected paths are
   the scheduler's pick (issue-register masks, 64-entry readiness select and
   age order) and the W path of a port (WREADY to the per-transaction counters).
