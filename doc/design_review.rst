@@ -131,8 +131,8 @@ the known-issues list.
        to its merge read and holds read mode. Only then does it force write
        mode (ordering rule 4). A partial write that is the oldest write
        presses for its merge read in the same way without being urgent.
-     - ``subch_pw_urgency``, ``top_reduced_partial_urgent``;
-       ``top_partial_urgent`` not yet run with the fix (known issue)
+     - ``subch_pw_urgency``, ``top_partial_urgent``,
+       ``top_reduced_partial_urgent``
    * - R3
      - A single writing port can hold at most half the write queue, which is
        below the high watermark. With reads always present and no urgent

@@ -94,9 +94,6 @@ formal proofs are not run yet.
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and CI reports them as skipped. At the time of writing:
 
-- `top_partial_urgent`: the fix that lets a partial write beside three ports
-  streaming full-line writes complete before the age cap passes in the reduced
-  build and has not been run in the full build yet.
 - `top_reduced_seq_bw`: 83.7% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 
@@ -110,10 +107,13 @@ Other known weaknesses and gaps:
   subchannel testbench (about 7 minutes at -O0 on a loaded machine), after
   which all subchannel modes that a row names run on that build in seconds.
   m015 and m017, which only slow activates down, survive `subch_closes` and
-  are killed by `subch_act_rate`. The other rows have not been run yet. By
-  reading, m016 and m018 are equivalent (a condition that both builds evaluate
-  alike, and a bank index that is only read in same-bank mode), and m026 is
-  equivalent once the scheduler runs.
+  are killed by `subch_act_rate`. m018 survives `subch_ref_sb` and is
+  equivalent by reading (its bank index is only read in same-bank mode).
+  m019, which makes a refresh due whenever the subchannel runs, survives
+  `subch_ref_sb` and needs a test of the pull-in bound. By reading, m016 is
+  equivalent (a condition that both builds evaluate alike) and m026 is
+  equivalent once the scheduler runs. The rows of lh_phy and the other rows of
+  lh_sched have not been run.
 - No synthesis or static timing has been run. The longest expected paths are
   the scheduler's pick (issue-register masks, 64-entry readiness select and
   age order) and the W path of a port (WREADY to the per-transaction counters).
