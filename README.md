@@ -87,35 +87,74 @@ package rumur. `make formal` runs the SymbiYosys proof outside CI.
 
 ## Results
 
-Measured in the test configuration (DDR5-5120, 16 Gb x4).
+Measured in the test configuration (DDR5-5120, 16 Gb x4). The bandwidth
+figures count the bytes that leave the R and W channels over 16 T_REFI
+(19,968 cycles) after a warm-up of 2,496 cycles, with every port kept busy.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| sequential reads, four ports, full build | 90% of 40.96 GB/s | 90.8% | `make test-top_seq_bw` |
-| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 76.3% | `make test-top_rand_bw` |
+| sequential reads, four ports, full build | 90% of 40.96 GB/s | 92.7% | `make test-top_seq_bw` |
+| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 70.9% | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
+| benign generators (sequential, uniform random, Zipf), tracker-induced commands | 0 | 0 | `make test-top_rh_benign` |
+| tracker against its reference model, trigger and event outputs cycle by cycle | no mismatch | no mismatch in 11 tests | `make test-lh_rh_random` and the other `lh_rh_*` tests |
 | ordering model | under 5 minutes | 3,387,462 states, no error, 2 to 3 minutes | `make model` |
+| tracker pipeline model (1 entry, 2 sub-banks, 2 rows, T 3, L 1) | under 5 minutes | 683,620 states, no error, about 2.5 minutes | `make model` |
 
-The reduced build (one subchannel, one rank, 8 banks) runs the same tests.
-Its bandwidth figures are printed by `make test-top_reduced_seq_bw` and
-`make test-top_reduced_rand_bw`.
+The reduced build (one subchannel, one rank, 8 banks) runs the same tests. It
+reaches 84.0% of its own peak for sequential reads (`make
+test-top_reduced_seq_bw`) and 28.3% for random traffic (`make
+test-top_reduced_rand_bw`).
 
-No synthesis, timing or layout has been run yet. Line and branch coverage and
-formal proofs are not run yet.
+`make formal` proves, by k-induction at depth 6, that in a LIGHT or OVERLAP
+sub-bank no row gets T ACTs since its last count trigger, window boundary or
+clear. The proof runs on a small Verilog model of the tracking algorithm (4
+entries, 2 sub-banks, 16 rows, T of 8, sampling free) in `formal/`, not on the
+RTL of `lh_rh`, which has no parameters for those sizes yet. The completion
+bound of mitigation is not proved.
+
+No synthesis, timing or layout has been run. Line and branch coverage are not
+run yet.
 
 ## Known issues
 
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and CI reports them as skipped. At the time of writing:
 
-- `top_reduced_seq_bw`: 83.7% of the reduced build's own peak, below the 90%
+- Every top-level tracker attack test (`top_rh_single`, `top_rh_double`,
+  `top_rh_many`, `top_rh_rotate`, `top_rh_heavy_exit`, `top_rh_back_to_back`,
+  `top_rh_thresholds`, `top_rh_refresh_bound`, `top_rh_radius2`,
+  `top_rh_benign_bw`, `top_rh_escape`) stops at its first mitigation: the
+  mitigation checker sees a mitigation ACT to a bank that had no queue entry
+  in the cycle before. The cause is not found yet, so neither the disturbance
+  oracle nor the benign-bandwidth target under attack (80%) has been met with
+  the tracker in place. Without the tracker, a benign port kept 39.5% of its
+  bandwidth beside a 28-row many-sided attack.
+- `top_refresh` and `top_reduced_refresh` passed before the tracker was wired
+  in. Their traffic, concentrated on the refreshing banks, now raises count
+  triggers and stops at the same mitigation check.
+- `top_reduced_seq_bw`: 84.0% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 
 Other known weaknesses and gaps:
 
-- Features not built: Rowhammer tracker, mitigation and metering, patrol scrub
-  and the scrub ordering rule, erasure decoding and the error log, power
-  states and clock gating (`cg_test_en` is not used yet), telemetry.
+- Features not built: patrol scrub and the scrub ordering rule, erasure
+  decoding, device marking and the error log (the interface specification's
+  Reliability section and registers), power-down, self-refresh and clock
+  gating (`cg_test_en` is not used yet).
+- The tracker's reset configuration (T 2048, L 512) spills uniform random
+  benign traffic into HEAVY over a full 32 ms window by reasoning (about 12,800
+  ACTs reach L, and a sub-bank can see about 26,800 in a window at the random
+  bandwidth). The tests use short windows and do not show this.
+- Tracker stage C (24 tag compares, entry select, decrement-all) meets 320 MHz
+  in a stand-alone synthesis of that stage only after buffering, with 30 ps of
+  slack; with real wires it is expected to fail.
+- Metering, throttling, fail-closed operation and parity injection have no
+  test at the top level. The register test maps the tracker offsets but does
+  not check their behaviour.
+- A victim PRE after a mitigation ACT comes from the scheduler's closing
+  logic, which can add up to about three cycles per victim over the
+  specification's mitigation bound when `T_RAS` is below 3.
 - The mutant rows of lh_bank, lh_ref, lh_phy and lh_sched are drawn in
   `dv/mutants/table.tsv` but not run in CI. Each needs its own build of the
   subchannel testbench (about 7 minutes at -O0 on a loaded machine), after
@@ -130,9 +169,11 @@ Other known weaknesses and gaps:
   lh_sched have not been run.
 - No synthesis or static timing has been run. The longest expected paths are
   the scheduler's pick (issue-register masks, 64-entry readiness select and
-  age order) and the W path of a port (WREADY to the per-transaction counters).
-  `rd_phy_err` has a short combinational path from `m_phy_rdata_valid`.
-- Coverage, formal proofs, `make synth` and `make pnr` are not written yet.
+  age order, now also the mitigation hold), tracker stage C, and the W path
+  of a port (WREADY to the per-transaction counters). `rd_phy_err` has a short
+  combinational path from `m_phy_rdata_valid`.
+- Coverage, `make synth` and `make pnr` are not written yet. The mutants of
+  lh_rh and lh_mit are not drawn yet.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
