@@ -58,20 +58,23 @@ the known-issues list.
      - missed target
      - Reset starts LIGHT. Only self-refresh exit, map apply, parity error and
        an apply that weakens protection make sub-banks HEAVY.
-     - planned with the tracker
+     - ``top_rh_benign`` from reset, ``lh_rh_cfg`` and ``lh_rh_clear`` for
+       the applies that keep or clear counts; ``top_rh_thresholds`` (failing)
    * - 6
      - The spill count kept rising in HEAVY, every ACT triggered once it
        reached T, and mitigation ACTs triggered more mitigation.
      - hang, security hole
      - The spill count saturates at L, and L must be at most T/2.
-     - planned with the tracker
+     - ``lh_rh_spill``; ``top_rh_many`` (failing); the formal completion
+       bound is not written yet
    * - 7
      - At blast radius 2, a mitigation's own ACTs trigger further victims and
        overflow a queue of depth 4.
      - security hole, hang
      - The entry in service widens its victim range for triggers raised by
        its own ACTs.
-     - planned with the mitigation queues
+     - ``top_rh_radius2`` (failing); the formal completion bound is not
+       written yet
    * - 8
      - A PHY return one cycle late makes every later read take the previous
        read's data with OKAY, and a merge read would corrupt DRAM.
@@ -156,8 +159,8 @@ the known-issues list.
      - security hole
      - The LFSR advances 32 steps per tracked ACT through a fixed XOR matrix,
        in the RTL and the C model alike.
-     - planned with the tracker: heavy-mode escape test with consecutive
-       ACTs to one row
+     - ``lh_rh_random`` checks the 32-step LFSR against the reference model;
+       ``top_rh_escape`` (failing)
    * - R6
      - Mitigation ACTs are sampled in heavy mode, so a sampled victim widens
        the range again and mitigation can walk to the edge of the bank, and
@@ -165,4 +168,5 @@ the known-issues list.
      - hang, missed bound
      - Mitigation ACTs are counted but never sampled. Their disturbance of the
        next rows is included in the heavy-mode escape bound.
-     - planned with the tracker: formal completion bound
+     - ``lh_rh_random`` (mitigation ACTs never sampled); the formal
+       completion bound is not written yet
