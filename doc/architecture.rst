@@ -42,6 +42,8 @@ lh_ecc          2      RS(10,8) encoder and decoder
 lh_rh           2      Rowhammer tracker, one word per sub-bank
 lh_mit          2      mitigation queues and their row commands
 lh_csr_rh       1      tracker registers, fail-closed, telemetry, metering
+lh_pm           2      power states, power commands, clock-gate enables
+lh_csr_pm       1      power registers and counters
 lh_ram_1r1w     many   RAM wrapper (behavioural, or ASAP7 register files)
 lh_clock_gate   many   latch-based clock gate with test enable
 lh_sync         1      two-flop synchronizer
@@ -903,6 +905,193 @@ bank from demand ACT, and ``bank_busy`` masks demand CAS readiness of the bank
 and adds it to the banks that the closing logic closes. ``lh_ref`` takes
 ``cfg_rh_window`` (``RH_WINDOW.REFS``) and ends a window of a rank after that
 many refreshes in normal mode and twice as many in fine-granularity mode.
+
+Power manager (lh_pm)
+---------------------
+
+One ``lh_pm`` per subchannel holds the power state of each rank, the idle
+counts and the timers of the power commands. It asks the row picker for PDE,
+PDX, SRE and SRX like a further requester, and it forms the clock-gate enables
+of the subchannel. ``lh_csr_pm`` holds the power registers and counters.
+
+State
+~~~~~
+
+Each rank has a state (ACTIVE, PD or SR), a hold timer and a column hold timer
+of 12 bits, and an idle count of 16 bits. The subchannel has a self-refresh
+idle count of 24 bits. Reset sets every state to ACTIVE and every timer and
+count to zero. The DRAM is reinitialized by the PHY after reset, so no exit
+command is issued for a rank that was asleep.
+
+The terms below are formed in every cycle from the registered state and the
+inputs of that cycle.
+
+===============  ==============================================================
+term             definition
+===============  ==============================================================
+wake[r]          ``rank_work[r]`` or ``mit_work[r]`` or ``ref_due[r]``
+work_any         ``rank_work`` or ``mit_work`` of any rank
+rank_cmd[r]      ``cmd0`` or ``cmd1`` holds a command (not NOP) for rank r
+sr_goal          ``run``, ``cfg_sr_en``, not work_any, and the self-refresh
+                 idle count at least ``cfg_sr_idle``
+pd_goal[r]       ``run``, ``cfg_pd_en`` and the idle count of r at least
+                 ``cfg_pd_idle``
+enter_ok[r]      ``run``, ACTIVE, hold timer zero, ``rank_ready[r]``, not
+                 wake[r] and not rank_cmd[r]
+===============  ==============================================================
+
+Each rank asks for at most one command:
+
+=======  ============================================================
+command  asked when
+=======  ============================================================
+SRE      enter_ok[r] and sr_goal
+PDE      enter_ok[r], pd_goal[r] and not sr_goal
+PDX      PD, hold timer zero, and wake[r] or sr_goal or not ``cfg_pd_en``
+SRX      SR, hold timer zero, and not sr_goal
+=======  ============================================================
+
+``pm_valid`` and ``pm_cmd`` carry one of these, the exits first and then the
+entries, each by the lowest rank. The row picker answers with ``pm_take`` in
+the same cycle, so the command is in the issue register in the next cycle.
+``lh_pm`` updates the rank at the end of the cycle of ``pm_take``:
+
+=======  ========  =====================================================
+command  state     timers loaded (a value of 0 acts as 1)
+=======  ========  =====================================================
+PDE      PD        hold = max(T_PD, T_CPDED) - 1
+PDX      ACTIVE    hold = T_XP - 1
+SRE      SR        hold = max(T_CSL, T_CPDED) - 1
+SRX      ACTIVE    hold = T_XS - 1, column hold = T_XS_DLL - 1
+=======  ========  =====================================================
+
+A timer that is not loaded counts down to zero. A command taken in cycle n is
+on ``cmd0`` in cycle n + 1, and a timer loaded with N - 1 reaches zero in cycle
+n + N, so the next command of the rank is on ``cmd0`` at cycle n + 1 + N at the
+earliest. The idle count of a rank is zero in the cycle after a cycle with
+wake[r] or without ``run`` and otherwise counts up, saturating. The
+self-refresh idle count is zero in the cycle after a cycle with work_any or
+without ``run``.
+
+Outputs
+~~~~~~~
+
+``rank_block``, ``rank_cas_block``, ``ref_stop``, ``scrub_pause``,
+``tracker_lost``, ``rank_state`` and the event pulses come from registers.
+
+==================  ==============================================================
+output              high in a cycle in which
+==================  ==============================================================
+rank_block[r]       r is not ACTIVE or its hold timer is not zero
+rank_cas_block[r]   rank_block[r] or the column hold timer of r is not zero
+rank_close[r]       r is ACTIVE, not wake[r], and pd_goal[r] or sr_goal
+ref_stop[r]         r is SR
+scrub_pause         no rank is ACTIVE
+tracker_lost        an SRX is on ``cmd0`` (taken in the previous cycle)
+ev_pd_entry         a PDE is on ``cmd0``
+ev_sr_entry         an SRE is on ``cmd0``
+==================  ==============================================================
+
+Clock-gate groups
+~~~~~~~~~~~~~~~~~
+
+Each subchannel has four groups, each behind its own ``lh_clock_gate`` in
+``lh_subch`` with ``cg_test_en`` as the test enable. The enable of group g is
+
+``gate_enable[g] = group_busy[g] | group_input[g] | ~rst_n``
+
+where ``group_busy`` is the group's registered busy state and ``group_input``
+is the OR of every input that the group can take in the same cycle. ``lh_pm``
+adds ``pm_valid`` to the scheduler group's inputs and ``tracker_lost`` to the
+tracker group's. The enable is combinational, because the latch of the gate
+samples it before the edge that takes the input, and an input that finds its
+group gated would be lost.
+
+==========  ==========================  ==========================  ==========================
+group       contents                    busy                        inputs
+==========  ==========================  ==========================  ==========================
+queue       insertion, read and write   any queue entry, merge      a VOQ head or write data
+            queues, write data RAM,     line or write line held     of any port, a scrub
+            merge buffer                                            request, a merge return
+scheduler   pickers, issue register,    a command in the issue      a trigger, ``ref_due`` or
+            ``lh_bank``, ``lh_mit``     register, an open bank, a   ``ref_pull_ok`` of a rank
+                                        bank or rank timer          not in ``rank_block``,
+                                        running, a mitigation       ``pm_valid``
+                                        entry or ACT in flight
+tracker     ``lh_rh`` and its RAM       an ACT in stages A to D     an ACT in the issue
+                                                                    register, a clear, a seed
+                                                                    load, a window tick, a
+                                                                    parity injection
+ECC         ``lh_ecc``,                 an encoded burst or a       a merged write line, an
+            ``lh_ecc_addr``, data       read in flight              RD or RDA in ``cmd1``, a
+            paths of ``lh_phy``                                     burst on ``m_phy_rdata``
+==========  ==========================  ==========================  ==========================
+
+``lh_ref``, ``lh_pm``, the register blocks and the synchronizers are never
+gated. The refresh interval counts must run in every state, and the registers
+must answer APB in every state.
+
+Reset of a gated subchannel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``~rst_n`` is in every enable, so the first reset cycle opens every gate and
+every flop of the subchannel sees the synchronous reset, whatever the group
+was doing. The 16-cycle minimum of the interface specification leaves margin
+for reset distribution. A subchannel that was idle and gated when reset came is
+therefore in the same state after reset as one that was busy.
+
+Ports
+~~~~~
+
+``lh_pm`` has the parameter ``RANKS``.
+
+=================  =====  ==========  ==============================================
+port               dir    width       meaning
+=================  =====  ==========  ==============================================
+clk, rst_n         in     1
+run                in     1           init done of the subchannel
+cfg_pd_en          in     1           ``PM_CTRL.PD_EN``
+cfg_sr_en          in     1           ``PM_CTRL.SR_EN``
+cfg_pd_idle        in     16
+cfg_sr_idle        in     24
+cfg_t_pd           in     8
+cfg_t_xp           in     8
+cfg_t_cpded        in     8
+cfg_t_csl          in     8
+cfg_t_xs           in     10
+cfg_t_xs_dll       in     12
+rank_work          in     RANKS       queued demand work of the rank
+mit_work           in     RANKS       queued mitigation or mitigation ACT in flight
+ref_due            in     RANKS       from ``lh_ref``
+rank_ready         in     RANKS       ``refab_ok`` of ``lh_bank``
+cmd0, cmd1         in     36          issue register
+pm_take            in     1           the row picker took the request
+group_busy         in     4           queue, scheduler, tracker, ECC
+group_input        in     4
+pm_valid           out    1           a power command is asked for
+pm_cmd             out    36          its command word
+rank_block         out    RANKS       no command to the rank
+rank_cas_block     out    RANKS       no column command to the rank
+rank_close         out    RANKS       close the open banks of the rank
+ref_stop           out    RANKS       hold the refresh accounting of the rank
+scrub_pause        out    1
+tracker_lost       out    1           every sub-bank fresh HEAVY
+gate_enable        out    4
+rank_state         out    2 x RANKS   0 ACTIVE, 1 PD, 2 SR
+ev_pd_entry        out    1
+ev_sr_entry        out    1
+=================  =====  ==========  ==============================================
+
+lh_csr_pm
+~~~~~~~~~
+
+``lh_csr_pm`` decodes the offsets 0x280 to 0x2FF with the register interface
+of ``lh_csr_rh`` (``reg_addr``, ``reg_write``, ``reg_wdata``, ``reg_hit``,
+``reg_read_only``, ``reg_lockable``, ``reg_rdata``). Its other inputs are
+``pm_state`` (``rank_state`` of every subchannel, subchannel major),
+``ev_pd_entry``, ``ev_sr_entry`` (one bit per subchannel) and ``gate_enable``
+(four bits per subchannel). Its outputs are the ``cfg_`` ports of ``lh_pm`` by
+the same names. It holds no interrupt.
 
 Units not yet built
 -------------------

@@ -412,7 +412,7 @@ Register access errors
 PSLVERR is raised, and the access has no effect, whatever its strobes, for an
 access to an unmapped offset, a write to a read-only register, and, once ``LOCK`` is set, a write to a
 shadowed register, to a mark register (``MARK0``, ``MARK1``, ``MARK_CFG``), to
-``APPLY`` or to ``LOCK``. Reads never fail at a mapped
+a power timing register (``T_PD`` to ``T_XS_DLL``), to ``APPLY`` or to ``LOCK``. Reads never fail at a mapped
 offset.
 
 Control and status
@@ -674,6 +674,47 @@ offset   name             access  fields                                    rese
 In the reduced build ``MARK1`` and ``ECC_EC1`` read as zero and ignore writes, as
 do the rank 1 fields of ``MARK0``. These offsets stay mapped in both builds.
 
+Power (direct)
+~~~~~~~~~~~~~~
+
+These registers take effect at once. ``T_PD`` to ``T_XS_DLL`` are locked by
+``LOCK``. A new timing value is used from the next power command. Their
+behaviour is described in `Power management`_.
+
+=======  ===============  ======  ========================================  =====
+offset   name             access  fields                                    reset
+=======  ===============  ======  ========================================  =====
+0x280    PM_CTRL          RW      0 PD_EN, 1 SR_EN                          0
+0x284    PM_PD_IDLE       RW      15:0 idle cycles before power-down        256
+0x288    PM_SR_IDLE       RW      23:0 idle cycles before self-refresh      16384
+0x28C    PM_STATUS        RO      two bits per rank, see below              0
+0x290    T_PD             RW      7:0 PDE to PDX                            3
+0x294    T_XP             RW      7:0 PDX to any command                    3
+0x298    T_CPDED          RW      7:0 PDE or SRE to the exit                2
+0x29C    T_CSL            RW      7:0 SRE to SRX                            4
+0x2A0    T_XS             RW      9:0 SRX to a row command                  98
+0x2A4    T_XS_DLL         RW      11:0 SRX to a column command              256
+0x2C0    PM_PD_ENTRIES    CNT     PDE commands                              0
+0x2C4    PM_SR_ENTRIES    CNT     SRE commands                              0
+0x2C8    PM_PD_CYCLES     CNT     rank cycles in power-down                 0
+0x2CC    PM_SR_CYCLES     CNT     rank cycles in self-refresh               0
+0x2D0    PM_OFF_QUEUE     CNT     cycles with the queue group gated         0
+0x2D4    PM_OFF_SCHED     CNT     cycles with the scheduler group gated     0
+0x2D8    PM_OFF_TRACKER   CNT     cycles with the tracker group gated       0
+0x2DC    PM_OFF_ECC       CNT     cycles with the ECC group gated           0
+=======  ===============  ======  ========================================  =====
+
+``PM_STATUS`` holds the state of rank r of subchannel s in bits 4s+2r+1 to
+4s+2r, coded 0 active, 1 power-down and 2 self-refresh. The state read in the
+access phase is that of the same cycle.
+
+Every counter sums all ranks and both subchannels, so a rank cycle counter can
+add up to four in one cycle. A command on ``m_phyS_cmd0`` in cycle t, and a
+state or a gated group in cycle t, is counted for an APB read whose access
+phase is in cycle t + 1 or later. The power group raises no interrupt.
+
+In the reduced build the fields of subchannel 1 and of rank 1 read as zero.
+
 Rowhammer tracking
 ------------------
 
@@ -919,8 +960,9 @@ set, each refresh is a set of four REFSB, one for each bank index, issued in
 index order 0 to 3, and otherwise a REFAB. REFSB is never issued in normal
 mode.
 
-Let D(t) be the number of intervals that have ended by cycle t since init done,
-and R(t) the refreshes issued (a complete set of four REFSB counts as one). A
+Let D(t) be the number of intervals that have ended by cycle t since init done
+(or since the rank's last SRX, see `Power management`_), and R(t) the
+refreshes issued since then (a complete set of four REFSB counts as one). A
 rank must always have D(t) - R(t) at most ``REF_CTRL.POSTPONE`` and R(t) - D(t)
 at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
 normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
@@ -929,6 +971,113 @@ its postponement bound blocks ACT to its target banks until it issues.
 Nominal refresh mode and ``SB_EN`` are chosen in the test configuration so that
 the sequential read target can be met (the reset value of ``REF_CTRL`` selects
 fine granularity with same-bank refresh).
+
+Power management
+----------------
+
+Each rank of each subchannel is in one of three states: active, power-down or
+self-refresh. Power-down is precharge power-down, entered by PDE and left by
+PDX. Self-refresh is entered by SRE and left by SRX, and it is entered by both
+ranks of a subchannel together. Every bank of a rank is closed when it enters
+either state. A rank in power-down or self-refresh takes no command other than
+its own exit. Power commands use the row slot (``m_phyS_cmd0``, phase 0), and
+a subchannel issues at most one of them per cycle.
+
+A rank is in power-down from the cycle in which its PDE is on
+``m_phyS_cmd0`` up to the cycle before its PDX, and likewise in self-refresh
+from its SRE up to the cycle before its SRX. ``PM_STATUS`` shows these states.
+
+Entry and exit
+~~~~~~~~~~~~~~
+
+A rank wakes when it has queued demand work (port reads and writes, merge reads
+and scrub reads), a queued mitigation or a mitigation ACT still being counted,
+or an owed refresh. A rank that has had no such wake condition for
+``PM_PD_IDLE`` cycles while ``PM_CTRL.PD_EN`` is set enters power-down. Its open banks are closed
+first, as the idle timer of the page policy would close them, also under the
+open-page policy. The rank leaves power-down as soon as it wakes, as soon as
+``PD_EN`` is cleared, and when its subchannel enters self-refresh.
+
+A subchannel enters self-refresh when ``PM_CTRL.SR_EN`` is set and neither of
+its ranks has had demand or mitigation work for ``PM_SR_IDLE`` cycles. An owed
+refresh does not reset this idle time, but it delays the SRE of its rank until
+the refresh has issued, so a rank never enters self-refresh with a refresh
+owed. A rank in power-down leaves it with PDX and enters self-refresh with SRE
+after ``T_XP``. Both ranks leave self-refresh when either of them has demand
+or mitigation work, or when ``SR_EN`` is cleared. A rank whose subchannel leaves the
+self-refresh condition while it has not yet issued its SRE stays active.
+
+The exact conditions, and their cycle timing, are those of the ``lh_pm`` unit
+in the architecture document. At the ports, the timing rules below hold for
+every power command.
+
+Timing
+~~~~~~
+
+Each constraint is a minimum cycle distance between two commands to the same
+rank on ``m_phyS_cmd0`` or ``m_phyS_cmd1``, as for the other timing registers.
+A register value of 0 acts as 1.
+
+=====================================  ==========================================
+from, to                               minimum distance
+=====================================  ==========================================
+PDE to PDX                             max(``T_PD``, ``T_CPDED``)
+SRE to SRX                             max(``T_CSL``, ``T_CPDED``)
+PDX to any command                     ``T_XP``
+SRX to a row command                   ``T_XS``
+SRX to RD, RDA, WR or WRA              max(``T_XS``, ``T_XS_DLL``)
+PRE or PREAB to PDE or SRE             ``T_RP``, for every bank of the rank
+REFAB to PDE or SRE                    ``T_RFC1``
+REFSB to PDE or SRE                    ``T_RFCSB``
+=====================================  ==========================================
+
+The last three rows are the readiness of the rank for a REFAB. They also cover
+the DDR5 delays from a read or write to power-down entry, because the PRE that
+closes the bank already waits ``T_RTP`` or ``T_WR``. ``T_XP`` is rounded for a
+row command and also applies to column commands, which lose one cycle by it.
+The DRAM clock keeps running in self-refresh, so the clock-stop delays of DDR5
+do not apply.
+
+Refresh, scrub and tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Refresh stops while a rank is in self-refresh, where the DRAM refreshes
+itself. The SRX restarts the refresh accounting of the rank as init done does,
+so D(t) and R(t) of `Refresh`_ count from the SRX. A rank in power-down is
+woken by an owed refresh, so power-down does not change the refresh rules.
+
+The patrol scrub of a subchannel pauses while every rank of the subchannel is
+in power-down or self-refresh (see `Patrol scrub`_).
+
+Self-refresh exit makes every sub-bank of the subchannel fresh HEAVY (see
+`Fresh and lost state`_), in the cycle in which an SRX of the subchannel is on
+``m_phyS_cmd0``. An SRX does this whether the other rank is still in
+self-refresh or not.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+* A request that arrives for a rank in power-down waits for the PDX and
+  ``T_XP``. One that arrives for a subchannel in self-refresh waits for the SRX
+  and ``T_XS``, and its column command for ``T_XS_DLL``.
+* A request that arrives while a PDE or SRE is already on its way does not
+  stop it. The rank enters the state and leaves it as soon as the timing
+  allows.
+* A refresh at its postponement bound, mitigation, and a power command: the
+  refresh and its precharge-all go first, then mitigation, then the power
+  command. Neither of the first two can meet an entry of the same rank,
+  because they wake it.
+* A reset in any state returns every rank to active with no exit command,
+  because reset reinitializes the DRAM.
+
+Clock gating
+~~~~~~~~~~~~
+
+Each subchannel has four clock-gate groups (queue, scheduler, tracker and ECC).
+A group is clocked in every cycle in which it holds work or can accept an input,
+so clock gating is not visible at the ports. ``cg_test_en`` opens every gate.
+The ``PM_OFF_`` counters give the number of cycles in which each group was
+gated.
 
 Reliability
 -----------
@@ -1118,7 +1267,18 @@ tRFC1        295 ns                                 756       95
 tRFCsb       130 ns                                 333       42
 tREFI        3.9 us                                 9984      1248
 tREFI2       1.95 us                                4992      624
+tPD          max(7.5 ns, 8 nCK)                     20        3
+tXP          max(7.5 ns, 8 nCK)                     20        3
+tCPDED       max(5 ns, 8 nCK)                       13        2
+tCSL         10 ns                                  26        4
+tXS          tRFC1 + 10 ns                          781       98
+tXS_DLL      tDLLK                                  2048      256
 ===========  =====================================  ========  ======
+
+tPD is the DDR5 counterpart of tCKE, the shortest stay in power-down. tCSL is
+the shortest stay in self-refresh. Every power command is in the row slot, so
+each of these values is rounded as row to row, except tXS_DLL, which ends at
+a column command and is rounded as row to column.
 
 CL is 42 nCK and CWL is 40 nCK. The device model in the testbench checks each
 constraint in nCK from the phase tags, so a wrongly rounded register is seen as
