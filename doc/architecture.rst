@@ -965,6 +965,8 @@ SRE      SR        hold = max(T_CSL, T_CPDED) - 1
 SRX      ACTIVE    hold = T_XS - 1, column hold = T_XS_DLL - 1
 =======  ========  =====================================================
 
+The two idle comparisons are registered, so each compares the count of the
+cycle with ``cfg_pd_idle`` or ``cfg_sr_idle`` as it stood one cycle earlier.
 A timer that is not loaded counts down to zero. A command taken in cycle n is
 on ``cmd0`` in cycle n + 1, and a timer loaded with N - 1 reaches zero in cycle
 n + N, so the next command of the rank is on ``cmd0`` at cycle n + 1 + N at the
