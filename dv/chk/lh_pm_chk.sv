@@ -79,16 +79,23 @@ module lh_pm_chk #(
                    ev_sr_entry == $past(taken && take_op == `LH_OP_SRE))
   else $error("lh_pm_chk: entry event without its command");
 
+  // per-rank terms at module level, because Verilator 5.052 gives $past of a wire declared in a
+  // generate block the value of the first instance
   logic [RANKS-1:0] awake;
-  always_comb for (int r = 0; r < RANKS; r++) awake[r] = rank_state[2*r+:2] == Active;
+  logic [RANKS-1:0] mine;
+  logic [RANKS-1:0][1:0] state;
+  always_comb
+    for (int r = 0; r < RANKS; r++) begin
+      state[r] = rank_state[2*r+:2];
+      awake[r] = state[r] == Active;
+      mine[r]  = taken && int'(take_rank) == r;
+    end
 
   a_scrub_pause :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_pause == (awake == '0))
   else $error("lh_pm_chk: scrub pause does not follow the rank states");
 
   for (genvar gr = 0; gr < RANKS; gr++) begin : g_rank
-    wire [1:0] state = rank_state[2*gr+:2];
-    wire mine = taken && take_rank == gr[0];
     int unsigned hold_left;
     int unsigned cas_left;
 
@@ -100,7 +107,7 @@ module lh_pm_chk #(
       end else begin
         if (hold_left != 0) hold_left <= hold_left - 1;
         if (cas_left != 0) cas_left <= cas_left - 1;
-        if (mine) begin
+        if (mine[gr]) begin
           case (take_op)
             `LH_OP_PDE: hold_left <= longer(longer(cfg_t_pd, cfg_t_cpded), 1) - 1;
             `LH_OP_PDX: hold_left <= longer(cfg_t_xp, 1) - 1;
@@ -115,66 +122,66 @@ module lh_pm_chk #(
     end
 
     a_state_legal :
-    assert property (@(posedge clk) disable iff (!rst_n) state != 2'd3)
+    assert property (@(posedge clk) disable iff (!rst_n) state[gr] != 2'd3)
     else $error("lh_pm_chk: rank %0d in state 3", gr);
 
     // every transition has its command, and every command its transition
     a_to_pd :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     state == PowerDown && $past(state) != PowerDown |->
-                     $past(mine && take_op == `LH_OP_PDE && state == Active))
+                     state[gr] == PowerDown && $past(state[gr]) != PowerDown |->
+                     $past(mine[gr] && take_op == `LH_OP_PDE && state[gr] == Active))
     else $error("lh_pm_chk: rank %0d entered power-down without PDE", gr);
 
     a_from_pd :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     $past(state) == PowerDown && state != PowerDown |->
-                     $past(mine && take_op == `LH_OP_PDX) && state == Active)
+                     $past(state[gr]) == PowerDown && state[gr] != PowerDown |->
+                     $past(mine[gr] && take_op == `LH_OP_PDX) && state[gr] == Active)
     else $error("lh_pm_chk: rank %0d left power-down without PDX", gr);
 
     a_to_sr :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     state == SelfRefresh && $past(state) != SelfRefresh |->
-                     $past(mine && take_op == `LH_OP_SRE && state == Active))
+                     state[gr] == SelfRefresh && $past(state[gr]) != SelfRefresh |->
+                     $past(mine[gr] && take_op == `LH_OP_SRE && state[gr] == Active))
     else $error("lh_pm_chk: rank %0d entered self-refresh without SRE", gr);
 
     a_from_sr :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     $past(state) == SelfRefresh && state != SelfRefresh |->
-                     $past(mine && take_op == `LH_OP_SRX) && state == Active)
+                     $past(state[gr]) == SelfRefresh && state[gr] != SelfRefresh |->
+                     $past(mine[gr] && take_op == `LH_OP_SRX) && state[gr] == Active)
     else $error("lh_pm_chk: rank %0d left self-refresh without SRX", gr);
 
     a_take_moves :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     mine |=> state == ((take_op == `LH_OP_PDE) ? PowerDown :
-                                        (take_op == `LH_OP_SRE) ? SelfRefresh : Active))
+                     mine[gr] |=> state[gr] == (($past(take_op) == `LH_OP_PDE) ? PowerDown :
+                                            ($past(take_op) == `LH_OP_SRE) ? SelfRefresh : Active))
     else $error("lh_pm_chk: rank %0d did not follow its power command", gr);
 
     // entries and exits from the right state only
     a_take_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     mine |-> ((take_op == `LH_OP_PDE || take_op == `LH_OP_SRE) && state == Active) ||
-                              (take_op == `LH_OP_PDX && state == PowerDown) ||
-                              (take_op == `LH_OP_SRX && state == SelfRefresh))
+                     mine[gr] |-> ((take_op == `LH_OP_PDE || take_op == `LH_OP_SRE) && state[gr] == Active) ||
+                              (take_op == `LH_OP_PDX && state[gr] == PowerDown) ||
+                              (take_op == `LH_OP_SRX && state[gr] == SelfRefresh))
     else $error("lh_pm_chk: rank %0d power command from the wrong state", gr);
 
     // an entry needs a ready, quiet rank
     a_entry_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     mine && (take_op == `LH_OP_PDE || take_op == `LH_OP_SRE) |->
+                     mine[gr] && (take_op == `LH_OP_PDE || take_op == `LH_OP_SRE) |->
                      run && rank_ready[gr] && !wake[gr] && !rank_cmd[gr])
     else $error("lh_pm_chk: rank %0d entered while busy or not ready", gr);
 
     // no power command while a timer of the rank runs
     a_timer_respected :
-    assert property (@(posedge clk) disable iff (!rst_n) mine |-> hold_left == 0)
+    assert property (@(posedge clk) disable iff (!rst_n) mine[gr] |-> hold_left == 0)
     else $error("lh_pm_chk: rank %0d power command with %0d hold cycles left", gr, hold_left);
 
     // other commands held off while a timer runs or the rank sleeps
     a_block :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     rank_block[gr] == (state != Active || hold_left != 0))
+                     rank_block[gr] == (state[gr] != Active || hold_left != 0))
     else $error("lh_pm_chk: rank %0d block %b, state %0d, %0d hold cycles left", gr,
-                rank_block[gr], state, hold_left);
+                rank_block[gr], state[gr], hold_left);
 
     a_cas_block :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
@@ -183,13 +190,13 @@ module lh_pm_chk #(
                 rank_cas_block[gr], cas_left);
 
     a_ref_stop :
-    assert property (@(posedge clk) disable iff (!rst_n) ref_stop[gr] == (state == SelfRefresh))
+    assert property (@(posedge clk) disable iff (!rst_n) ref_stop[gr] == (state[gr] == SelfRefresh))
     else $error("lh_pm_chk: rank %0d refresh stop does not follow self-refresh", gr);
 
     // nothing else to a sleeping rank
     a_issue_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     state != Active && !$past(mine) |-> !rank_cmd[gr])
+                     state[gr] != Active && !$past(mine[gr]) |-> !rank_cmd[gr])
     else $error("lh_pm_chk: command %h %h to rank %0d while asleep", cmd0, cmd1, gr);
   end
 
