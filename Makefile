@@ -8,6 +8,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 RTL_FULL := $(patsubst rtl/%,$(RTLDIR)/%,$(shell grep -v "^#" rtl/lh_top.f))
+# units that are built and unit-tested but not yet instantiated in lh_top, linted on their own
+RTL_UNITS := lh_pm lh_csr_pm
 RTL_DEFINES_REDUCED := +define+LH_REDUCED
 
 # testbench build: timing, assertions, random initial state
@@ -47,10 +49,18 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/verilator.vlt $(RTL_FULL) --top-module lh_top
 	$(VERILATOR) --lint-only -Wall -Irtl $(RTL_DEFINES_REDUCED) rtl/lint/verilator.vlt $(RTL_FULL) --top-module lh_top
+	for u in $(RTL_UNITS); do \
+		$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/verilator.vlt rtl/$$u.v --top-module $$u || exit 1; \
+		$(VERILATOR) --lint-only -Wall -Irtl $(RTL_DEFINES_REDUCED) rtl/lint/verilator.vlt rtl/$$u.v --top-module $$u || exit 1; \
+	done
 
 lint-slang:
 	$(SLANG) -q --std 1364-2005 -Irtl --top lh_top $(RTL_FULL)
 	$(SLANG) -q --std 1364-2005 -Irtl -DLH_REDUCED --top lh_top $(RTL_FULL)
+	for u in $(RTL_UNITS); do \
+		$(SLANG) -q --std 1364-2005 -Irtl --top $$u rtl/$$u.v || exit 1; \
+		$(SLANG) -q --std 1364-2005 -Irtl -DLH_REDUCED --top $$u rtl/$$u.v || exit 1; \
+	done
 
 elab:
 	@mkdir -p $(BUILD)/elab

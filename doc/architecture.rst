@@ -1099,12 +1099,47 @@ Units not yet built
 -------------------
 
 Erasure decoding, device marking, the error log and its registers
-(``lh_csr_ras``, ``lh_ecc_addr``), the patrol scrub (``lh_scrub``) and the
-power manager (``lh_pm``) are not built yet. The ECC and reliability section
-above describes their planned design, and ``lh_ecc`` still decodes without
-erasure. The rules below are fixed already, because the units that are built
-must leave room for them.
+(``lh_csr_ras``, ``lh_ecc_addr``) and the patrol scrub (``lh_scrub``) are not
+built yet. The ECC and reliability section above describes their planned
+design, and ``lh_ecc`` still decodes without erasure.
 
-* Every clock-gate enable includes the active reset (see above).
-* The row picker takes power-down and self-refresh commands as further
-  requesters, after mitigation.
+``lh_pm`` and ``lh_csr_pm`` are built and tested as units but are not
+instantiated yet, so the block issues no power command and gates no clock.
+The wiring that follows is listed below.
+
+* Row picker: ``lh_sched_row`` takes ``pm_cmd`` while ``pm_valid`` is high,
+  after a refresh at its bound, its precharge-all and mitigation, and ahead of
+  demand precharges, due refresh, demand activates and pull-in. It returns
+  ``pm_take`` from the same choice and puts a taken command into the issue
+  register like any other. Ranks in ``rank_block`` are removed from every
+  other row command (ACT, PRE, PREAB, refresh, mitigation ACT, pull-in), and
+  the column picker removes ranks in ``rank_cas_block``. ``rank_close`` joins
+  ``bank_busy`` among the reasons to close the banks of the rank, under every
+  page policy.
+* Inputs of ``lh_pm``: ``rank_work`` is ``bank_work`` ORed over the banks of
+  the rank, ``mit_work`` is the OR over the same banks of the non-empty queues
+  of ``lh_mit`` and the ACTs in its record, ``ref_due`` comes from ``lh_ref``,
+  ``rank_ready`` is ``refab_ok`` of ``lh_bank``, ``cmd0`` and ``cmd1`` are the
+  issue register and ``run`` is the registered init done.
+* ``lh_ref`` takes ``ref_stop`` per rank. While it is high the balance and the
+  window count of the rank are held at zero and its interval timer does not
+  run. They restart in the cycle in which it falls, which is the cycle of the
+  SRX, as they start at init done.
+* ``lh_rh`` of the subchannel takes ``tracker_lost`` ORed into its
+  ``clear_all``, and ``lh_scrub`` takes ``scrub_pause`` as ``pause``.
+* Gate groups: ``lh_subch`` places four ``lh_clock_gate`` instances with the
+  enables of its ``lh_pm`` and ``cg_test_en``, forms each group's busy and
+  input terms as in the group table above, and moves the flops of each group
+  to its gated clock. The lint waiver for the unused ``cg_test_en`` then goes.
+* Registers: ``lh_csr`` instantiates ``lh_csr_pm`` beside ``lh_csr_rh``, gives
+  it the word address, the qualified write strobe and the write data, and ORs
+  in its read data and its mapped, read-only and lockable flags.
+  ``sw/lh_regs.h`` gains the power group.
+* DDR5 model: the device model checks the power timing of the interface
+  specification in nCK (tPD, tCPDED, tXP, tCSL, tXS, tXS_DLL), the precharge
+  and refresh state at PDE as it already does at SRE, and the refresh
+  accounting restarted at SRX as it already does. The disturbance oracle needs
+  a rule across self-refresh, where the DRAM refreshes rows in an order that
+  the controller does not see, and the safe rule keeps every victim's count.
+  Top-level tests then cover entry, exit, reset in each state and the idle
+  target of the requirements, which the ``PM_OFF_`` counters measure.

@@ -57,8 +57,10 @@ reset.
 
 Not built yet: patrol scrub, erasure decoding, device marking and the error
 log (specified in the interface specification's Reliability section, whose
-registers answer PSLVERR for now), power-down, self-refresh and clock gating.
-They are listed under known issues.
+registers answer PSLVERR for now). Power-down, self-refresh and the clock-gate
+enables (`lh_pm`, `lh_csr_pm`) are built and pass their unit tests but are not
+wired in, so the block does not use them and the power registers answer
+PSLVERR. They are listed under known issues.
 
 ## Documents
 
@@ -140,8 +142,10 @@ Other known weaknesses and gaps:
 
 - Features not built: patrol scrub and the scrub ordering rule, erasure
   decoding, device marking and the error log (the interface specification's
-  Reliability section and registers), power-down, self-refresh and clock
-  gating (`cg_test_en` is not used yet).
+  Reliability section and registers). Power-down, self-refresh and clock
+  gating are unit-tested only: `lh_pm` is not wired into the subchannel, the
+  row picker or `lh_csr`, `cg_test_en` is not used yet, and the idle target
+  is not measured.
 - The tracker's reset configuration (T 2048, L 512) spills uniform random
   benign traffic into HEAVY over a full 32 ms window by reasoning (about 12,800
   ACTs reach L, and a sub-bank can see about 26,800 in a window at the random
