@@ -977,8 +977,8 @@ Power management
 
 Each rank of each subchannel is in one of three states: active, power-down or
 self-refresh. Power-down is precharge power-down, entered by PDE and left by
-PDX. Self-refresh is entered by SRE and left by SRX, and it is entered by both
-ranks of a subchannel together. Every bank of a rank is closed when it enters
+PDX. Self-refresh is entered by SRE and left by SRX, and a subchannel enters
+it with both of its ranks. Every bank of a rank is closed when it enters
 either state. A rank in power-down or self-refresh takes no command other than
 its own exit. Power commands use the row slot (``m_phyS_cmd0``, phase 0), and
 a subchannel issues at most one of them per cycle.
@@ -993,9 +993,9 @@ Entry and exit
 A rank wakes when it has queued demand work (port reads and writes, merge reads
 and scrub reads), a queued mitigation or a mitigation ACT still being counted,
 or an owed refresh. A rank that has had no such wake condition for
-``PM_PD_IDLE`` cycles while ``PM_CTRL.PD_EN`` is set enters power-down. Its open banks are closed
-first, as the idle timer of the page policy would close them, also under the
-open-page policy. The rank leaves power-down as soon as it wakes, as soon as
+``PM_PD_IDLE`` cycles while ``PM_CTRL.PD_EN`` is set enters power-down. Its
+open banks are closed first, as the idle timer of the page policy would close
+them, also under the open-page policy. The rank leaves power-down as soon as it wakes, as soon as
 ``PD_EN`` is cleared, and when its subchannel enters self-refresh.
 
 A subchannel enters self-refresh when ``PM_CTRL.SR_EN`` is set and neither of
@@ -1004,8 +1004,9 @@ refresh does not reset this idle time, but it delays the SRE of its rank until
 the refresh has issued, so a rank never enters self-refresh with a refresh
 owed. A rank in power-down leaves it with PDX and enters self-refresh with SRE
 after ``T_XP``. Both ranks leave self-refresh when either of them has demand
-or mitigation work, or when ``SR_EN`` is cleared. A rank whose subchannel leaves the
-self-refresh condition while it has not yet issued its SRE stays active.
+or mitigation work, or when ``SR_EN`` is cleared. A rank whose subchannel
+leaves the self-refresh condition before the rank has issued its SRE stays
+active.
 
 The exact conditions, and their cycle timing, are those of the ``lh_pm`` unit
 in the architecture document. At the ports, the timing rules below hold for
