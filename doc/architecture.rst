@@ -313,11 +313,13 @@ its line. Its own write-back issues only after the line has completed, so every
 WR that it sees is a port write. The scrub return from ``lh_ecc`` brings the
 corrected line and its outcome. A clean or uncorrectable line completes there. A
 corrected line whose dirty bit is clear raises the write-back request, and one
-whose dirty bit is set is dropped. The scheduler drops the write-back at
-insertion if its write queue holds a write to the line, because that write
-would issue first. Together these drop every write-back that a port write
-issues ahead of, and a port write inserted later issues after the write-back
-under ordering rule 3.
+whose dirty bit is set is dropped. A WR to the line seen while the request
+waits withdraws it, so ``scrub_wr_valid`` can fall without ready. The scheduler
+drops the write-back at insertion if its write queue holds a write to the line
+or its issue register holds a WR or WRA to it, because that write issues
+first. Together these drop every write-back that a port write issues ahead of,
+and a port write inserted later issues after the write-back under ordering
+rule 3.
 
 The scheduler gives the scrub an insertion port of its own, with the ports
 below, named as seen from ``lh_sched``. ``lh_sched`` forms the read tag of a
@@ -336,12 +338,10 @@ scrub_wr_data          in     512    the corrected line, held while valid and in
                                      the cycle after ready
 scrub_wr_ready         out    1      taken this cycle (inserted or dropped), only
                                      in a cycle in which no port write is inserted
-scrub_wr_drop          out    1      with ready: dropped, a write to the line is
-                                     queued
 =====================  =====  =====  ===============================================
 
 Scrub entries have class 0, no port and no port cap. A scrub write-back is a
-full-line write, so it takes no merge read. Valid does not depend on ready.
+full-line write, so it takes no merge read. Neither valid depends on ready.
 
 Its other ports are ``clk``, ``rst_n``, ``run`` (the port enable of
 ``lh_top``: ``CTRL.ENABLE``, init done and no apply pending), ``pause`` (from

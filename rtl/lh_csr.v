@@ -27,6 +27,9 @@ module lh_csr (
     input  wire [     `LH_SUBCH-1:0] mit_ev_stall,
     input  wire [     `LH_SUBCH-1:0] mit_charge_valid,
     input  wire [   2*`LH_SUBCH-1:0] mit_charge_port,
+    input  wire [     `LH_SUBCH-1:0] ecc_event_valid,
+    input  wire [`LH_SUBCH*`LH_EV_W-1:0] ecc_event,
+    input  wire [     `LH_SUBCH-1:0] scrub_pass_event,
     output wire                      ctrl_enable,
     output wire                      apply_pending,
     output wire                      irq,
@@ -80,7 +83,11 @@ module lh_csr (
     output wire                      rh_fail_closed,
     output wire                      rh_clear_all,
     output wire [     `LH_SUBCH-1:0] rh_inject_parity,
-    output wire [     `LH_PORTS-1:0] rh_throttle
+    output wire [     `LH_PORTS-1:0] rh_throttle,
+    output wire [`LH_SUBCH*`LH_RANKS-1:0] mark_valid,
+    output wire [4*`LH_SUBCH*`LH_RANKS-1:0] mark_device,
+    output wire                      cfg_scrub_enable,
+    output wire [              23:0] cfg_scrub_interval
 );
 
   localparam SUBCH = `LH_SUBCH;
@@ -154,6 +161,8 @@ module lh_csr (
   localparam [15:0] REFI_MIN = 16'd64;
   localparam [5:0] RL_MIN = 6'd2;
   localparam [5:0] WL_MIN = 6'd4;
+  // the PHY write-data delay holds WL - 4 bursts, sized for WL up to 16
+  localparam [5:0] WL_MAX = 6'd16;
   localparam [3:0] REF_BOUND_NORMAL = 4'd4;
   localparam [3:0] REF_BOUND_FGR = 4'd8;
 
@@ -164,8 +173,9 @@ module lh_csr (
   localparam IRQ_PHY_ERR1 = 3;
   localparam IRQ_APPLY_REFUSED = 4;
   localparam IRQ_RH = 8;
-  localparam IRQ_W = 12;
-  localparam [IRQ_W-1:0] IRQ_USED = 12'hF1F;
+  localparam IRQ_RAS = 12;
+  localparam IRQ_W = 16;
+  localparam [IRQ_W-1:0] IRQ_USED = 16'hFF1F;
 
   // status bits
   localparam ST_INIT_DONE0 = 0;
@@ -289,18 +299,23 @@ module lh_csr (
 
   wire                      unused_apb;
 
+  wire [              31:0] ras_read_data;
+  wire                      ras_mapped;
+  wire                      ras_write_error;
+  wire [               3:0] ras_irq_set;
+
   assign unused_apb = ^{s_apb_pprot, s_apb_paddr[1:0]};
 
   // apb access phase, no wait states
   assign word_addr = {s_apb_paddr[`LH_APB_ADDR_W-1:2], 2'b00};
   assign apb_access = s_apb_psel && s_apb_penable;
   assign apb_write = apb_access && s_apb_pwrite;
-  assign write_error = !reg_mapped || reg_read_only || (lock_reg && reg_lockable);
+  assign write_error = !reg_mapped || reg_read_only || (lock_reg && reg_lockable) || ras_write_error;
   assign write_en = apb_write && !write_error && (&s_apb_pstrb);
 
   assign s_apb_pready = 1'b1;
   assign s_apb_pslverr = apb_access && (!reg_mapped || (s_apb_pwrite && write_error));
-  assign s_apb_prdata = read_data;
+  assign s_apb_prdata = read_data | ras_read_data;
 
   // T_RCD to T_RANK are consecutive words of one 64-byte block
   assign t8_index = s_apb_paddr[5:2];
@@ -493,6 +508,7 @@ module lh_csr (
         read_data = rh_rdata;
       end
     endcase
+    reg_mapped = reg_mapped || ras_mapped;
   end
 
   // control, lock and irq mask
@@ -603,6 +619,7 @@ module lh_csr (
       && (timing_shadow_next[TM_REFI2+:16] >= REFI_MIN)
       && (timing_shadow_next[TM_RL+:6] >= RL_MIN)
       && (timing_shadow_next[TM_WL+:6] >= WL_MIN)
+      && (timing_shadow_next[TM_WL+:6] <= WL_MAX)
       && ref_bounds_valid
       && ref_sb_fits;
 
@@ -696,6 +713,7 @@ module lh_csr (
   assign irq_set[IRQ_APPLY_REFUSED] = map_refuse || timing_refuse || rh_apply_refused;
   assign irq_set[IRQ_RH-1:IRQ_APPLY_REFUSED+1] = {(IRQ_RH - IRQ_APPLY_REFUSED - 1) {1'b0}};
   assign irq_set[IRQ_RH+:4] = rh_irq_set;
+  assign irq_set[IRQ_RAS+:4] = ras_irq_set;
 
   always @(*) begin
     irq_status_next = irq_status_reg;
@@ -714,6 +732,29 @@ module lh_csr (
   end
 
   assign irq = |(irq_status_reg & ~irq_mask_reg);
+
+  // reliability registers at 0x200 to 0x27F
+  lh_csr_ras u_ras (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .apb_access        (apb_access),
+      .apb_write         (s_apb_pwrite),
+      .apb_addr          (word_addr),
+      .apb_wdata         (s_apb_pwdata),
+      .apb_strb_all      (&s_apb_pstrb),
+      .lock              (lock_reg),
+      .read_data         (ras_read_data),
+      .mapped            (ras_mapped),
+      .write_error       (ras_write_error),
+      .ecc_event_valid   (ecc_event_valid),
+      .ecc_event         (ecc_event),
+      .scrub_pass_event  (scrub_pass_event),
+      .irq_set           (ras_irq_set),
+      .mark_valid        (mark_valid),
+      .mark_device       (mark_device),
+      .cfg_scrub_enable  (cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval)
+  );
 
   // event counters, saturating, cleared by a write
   assign count_index = s_apb_paddr[4:2];

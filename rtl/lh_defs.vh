@@ -93,6 +93,18 @@
 `define LH_RT_KIND 8
 `define LH_RT_W 10
 
+// ecc event record, ecc to the ras registers
+`define LH_EV_TYPE 0
+`define LH_EV_SOURCE 2
+`define LH_EV_DEVICE 4
+`define LH_EV_ADDR 8
+`define LH_EV_W 39
+`define LH_EV_TYPE_NONE 2'd0
+`define LH_EV_TYPE_CE 2'd1
+`define LH_EV_TYPE_EC 2'd2
+`define LH_EV_TYPE_UE 2'd3
+`define LH_DEVICE_NONE 4'd15
+
 // phy command word
 `define LH_OP_NOP 4'd0
 `define LH_OP_ACT 4'd1
@@ -202,6 +214,18 @@
 `define LH_REG_RH_ACT_STALLS 12'h198
 `define LH_REG_RH_THROTTLES 12'h19C
 `define LH_REG_RH_PARITY_ERRS 12'h1A0
+`define LH_REG_MARK0 12'h200
+`define LH_REG_MARK1 12'h204
+`define LH_REG_MARK_CFG 12'h208
+`define LH_REG_ECC_EC0 12'h20C
+`define LH_REG_ECC_EC1 12'h210
+`define LH_REG_LOG_STATUS 12'h214
+`define LH_REG_LOG_FIRST_INFO 12'h220
+`define LH_REG_LOG_FIRST_ROW 12'h224
+`define LH_REG_LOG_LATEST_INFO 12'h228
+`define LH_REG_LOG_LATEST_ROW 12'h22C
+`define LH_REG_SCRUB_CTRL 12'h240
+`define LH_REG_SCRUB_INTERVAL 12'h244
 
 `define LH_VERSION 32'h0001_0000
 

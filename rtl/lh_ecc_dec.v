@@ -1,18 +1,22 @@
 `include "lh_defs.vh"
 
-module lh_ecc_dec (
+module lh_ecc_dec #(
+    parameter TAG_W = `LH_RT_W
+) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   in_valid,
     input  wire [`LH_BURST_W-1:0] in_burst,
-    input  wire [   `LH_RT_W-1:0] in_tag,
+    input  wire [      TAG_W-1:0] in_tag,
     input  wire                   in_phy_err,
+    input  wire [`LH_DEVICES-1:0] in_erase_mask,
     output wire                   out_valid,
-    output wire [   `LH_RT_W-1:0] out_tag,
+    output wire [      TAG_W-1:0] out_tag,
     output wire [ `LH_LINE_W-1:0] out_line,
     output wire                   out_corrected,
     output wire                   out_uncorrectable,
-    output wire                   out_phy_err
+    output wire                   out_phy_err,
+    output wire [            3:0] out_device
 );
 
   localparam SYM_W = 8;
@@ -28,7 +32,8 @@ module lh_ecc_dec (
 
   // stage 1: syndromes and error locations
   reg                    syn_valid_reg;
-  reg  [   `LH_RT_W-1:0] syn_tag_reg;
+  reg  [      TAG_W-1:0] syn_tag_reg;
+  reg  [`LH_DEVICES-1:0] syn_erase_mask_reg;
   reg                    syn_phy_err_reg;
   reg  [ `LH_LINE_W-1:0] syn_line_reg;
   wire [ `LH_LINE_W-1:0] syn_line_next;
@@ -40,6 +45,7 @@ module lh_ecc_dec (
   wire [      SYN_W-1:0] syn1_next;
 
   // stage 2: device check and correction
+  wire [      LOC_W-1:0] location_kept;
   wire [      WORDS-1:0] word_error;
   wire [      WORDS-1:0] word_bad;
   wire [`LH_DEVICES-1:0] device_hit;
@@ -48,14 +54,16 @@ module lh_ecc_dec (
   reg                    seen_device;
   wire                   uncorrectable;
   wire                   corrected;
+  reg  [            3:0] device_index;
 
   // output registers
   reg                    out_valid_reg;
-  reg  [   `LH_RT_W-1:0] out_tag_reg;
+  reg  [      TAG_W-1:0] out_tag_reg;
   reg  [ `LH_LINE_W-1:0] out_line_reg;
   reg                    out_corrected_reg;
   reg                    out_uncorrectable_reg;
   reg                    out_phy_err_reg;
+  reg  [            3:0] out_device_reg;
 
   // syndromes, one pair per codeword
   genvar k;
@@ -107,12 +115,13 @@ module lh_ecc_dec (
 
   always @(posedge clk) begin
     if (in_valid) begin
-      syn_tag_reg     <= in_tag;
-      syn_phy_err_reg <= in_phy_err;
-      syn_line_reg    <= syn_line_next;
-      syn0_reg        <= syn0_next;
-      syn1_reg        <= syn1_next;
-      location_reg    <= location_next;
+      syn_tag_reg        <= in_tag;
+      syn_phy_err_reg    <= in_phy_err;
+      syn_erase_mask_reg <= in_erase_mask;
+      syn_line_reg       <= syn_line_next;
+      syn0_reg           <= syn0_next;
+      syn1_reg           <= syn1_next;
+      location_reg       <= location_next;
     end
   end
 
@@ -133,13 +142,16 @@ module lh_ecc_dec (
     end
   endgenerate
 
-  // stage 2 starts from the registered syndromes and locations
+  // stage 2 starts from the registered syndromes and locations. With a marked device the
+  // mask keeps only its location, so S0 is the erasure value and S1 the check on it.
   generate
     for (k = 0; k < WORDS; k = k + 1) begin : g_word
+      assign location_kept[k*`LH_DEVICES+:`LH_DEVICES] =
+          location_reg[k*`LH_DEVICES+:`LH_DEVICES] & syn_erase_mask_reg;
       assign word_error[k] = (syn0_reg[k*SYM_W+:SYM_W] != {SYM_W{1'b0}}) ||
           (syn1_reg[k*SYM_W+:SYM_W] != {SYM_W{1'b0}});
       assign word_bad[k] = word_error[k] &&
-          (location_reg[k*`LH_DEVICES+:`LH_DEVICES] == {`LH_DEVICES{1'b0}});
+          (location_kept[k*`LH_DEVICES+:`LH_DEVICES] == {`LH_DEVICES{1'b0}});
     end
   endgenerate
 
@@ -149,7 +161,7 @@ module lh_ecc_dec (
       wire [WORDS-1:0] per_word;
 
       for (k = 0; k < WORDS; k = k + 1) begin : g_word
-        assign per_word[k] = location_reg[k*`LH_DEVICES+d];
+        assign per_word[k] = location_kept[k*`LH_DEVICES+d];
       end
 
       assign device_hit[d] = |per_word;
@@ -169,12 +181,23 @@ module lh_ecc_dec (
   assign uncorrectable = syn_phy_err_reg || (|word_bad) || multi_device;
   assign corrected = !uncorrectable && (|word_error);
 
+  // located device, meaningful only when corrected
+  always @(*) begin : device_encode
+    integer i;
+    device_index = 4'd0;
+    for (i = 0; i < `LH_DEVICES; i = i + 1) begin
+      if (device_hit[i]) begin
+        device_index = device_index | i[3:0];
+      end
+    end
+  end
+
   // correct: the error value of a single-symbol error is syn0
   generate
     for (k = 0; k < WORDS; k = k + 1) begin : g_correct
       for (d = 0; d < DATA_SYMS; d = d + 1) begin : g_device
         assign fix_mask[k*WORD_W+d*SYM_W+:SYM_W] =
-            location_reg[k*`LH_DEVICES+d] ? syn0_reg[k*SYM_W+:SYM_W] : {SYM_W{1'b0}};
+            location_kept[k*`LH_DEVICES+d] ? syn0_reg[k*SYM_W+:SYM_W] : {SYM_W{1'b0}};
       end
     end
   endgenerate
@@ -195,6 +218,7 @@ module lh_ecc_dec (
       out_corrected_reg     <= corrected;
       out_uncorrectable_reg <= uncorrectable;
       out_phy_err_reg       <= syn_phy_err_reg;
+      out_device_reg        <= device_index;
     end
   end
 
@@ -204,5 +228,6 @@ module lh_ecc_dec (
   assign out_corrected = out_corrected_reg;
   assign out_uncorrectable = out_uncorrectable_reg;
   assign out_phy_err = out_phy_err_reg;
+  assign out_device = out_device_reg;
 
 endmodule

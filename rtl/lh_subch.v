@@ -87,7 +87,11 @@ module lh_subch (
     output wire                                mit_ev_sample,
     output wire                                mit_ev_stall,
     output wire                                mit_charge_valid,
-    output wire [1:0]                          mit_charge_port
+    output wire [1:0]                          mit_charge_port,
+    input  wire [`LH_RANKS-1:0]                ecc_mark_valid,
+    input  wire [4*`LH_RANKS-1:0]              ecc_mark_device,
+    output wire                                ecc_event_valid,
+    output wire [`LH_EV_W-1:0]                 ecc_event
 );
 
   localparam RANKS = `LH_RANKS;
@@ -408,6 +412,11 @@ module lh_subch (
   lh_ecc u_ecc (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_lat_rl(cfg_lat_rl),
+      .cmd1(cmd1),
+      .bank_row(bank_row),
+      .mark_valid(ecc_mark_valid),
+      .mark_device(ecc_mark_device),
       .wr_line_valid(wr_line_valid),
       .wr_line(wr_line),
       .enc_valid(enc_valid),
@@ -426,7 +435,9 @@ module lh_subch (
       .merge_data(merge_data),
       .merge_err(merge_err),
       .ce_event(ecc_ce_event),
-      .ue_event(ecc_ue_event)
+      .ue_event(ecc_ue_event),
+      .event_valid(ecc_event_valid),
+      .event_record(ecc_event)
   );
 
   assign m_phy_cmd0 = cmd0;

@@ -10,7 +10,9 @@ rtl/lh_bank.v
 rtl/lh_bank_timer.v
 rtl/lh_csr.v
 rtl/lh_csr_rh.v
+rtl/lh_csr_ras.v
 rtl/lh_ecc.v
+rtl/lh_ecc_addr.v
 rtl/lh_ecc_dec.v
 rtl/lh_ecc_enc.v
 rtl/lh_map.v

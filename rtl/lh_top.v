@@ -419,6 +419,15 @@ module lh_top (
   wire [SUBCH-1:0] mit_charge_valid;
   wire [SUBCH*2-1:0] mit_charge_port;
 
+  // reliability: ecc events in, marks out
+  wire [SUBCH-1:0]                ecc_event_valid;
+  wire [SUBCH*`LH_EV_W-1:0]       ecc_event;
+  wire [SUBCH*`LH_RANKS-1:0]      mark_valid;
+  wire [4*SUBCH*`LH_RANKS-1:0]    mark_device;
+  wire                            cfg_scrub_enable;
+  wire [23:0]                     cfg_scrub_interval;
+  wire                            scrub_cfg_unused;
+
   // phy ports packed by subchannel
   wire [SUBCH*`LH_CMD_W-1:0]   phy_cmd0;
   wire [SUBCH*`LH_CMD_W-1:0]   phy_cmd1;
@@ -447,6 +456,9 @@ module lh_top (
   assign phy_rdata = {m_phy1_rdata, m_phy0_rdata};
   assign phy_init_done = {m_phy1_init_done, m_phy0_init_done};
 `endif
+
+  // the scrub configuration waits for lh_scrub
+  assign scrub_cfg_unused = ^{cfg_scrub_enable, cfg_scrub_interval};
 
   // admission and quiescence
   assign port_enable = ctrl_enable & (&init_done) & ~apply_pending;
@@ -488,6 +500,13 @@ module lh_top (
       .mit_ev_stall     (mit_ev_stall),
       .mit_charge_valid (mit_charge_valid),
       .mit_charge_port  (mit_charge_port),
+      .ecc_event_valid  (ecc_event_valid),
+      .ecc_event        (ecc_event),
+      .scrub_pass_event ({SUBCH{1'b0}}),
+      .mark_valid       (mark_valid),
+      .mark_device      (mark_device),
+      .cfg_scrub_enable (cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval),
       .ctrl_enable      (ctrl_enable),
       .apply_pending    (apply_pending),
       .cfg_map_row_bits    (cfg_map_row_bits),
@@ -743,7 +762,11 @@ module lh_top (
           .mit_ev_sample    (mit_ev_sample[sub]),
           .mit_ev_stall     (mit_ev_stall[sub]),
           .mit_charge_valid (mit_charge_valid[sub]),
-          .mit_charge_port  (mit_charge_port[sub*2+:2])
+          .mit_charge_port  (mit_charge_port[sub*2+:2]),
+          .ecc_mark_valid   (mark_valid[sub*`LH_RANKS+:`LH_RANKS]),
+          .ecc_mark_device  (mark_device[sub*4*`LH_RANKS+:4*`LH_RANKS]),
+          .ecc_event_valid  (ecc_event_valid[sub]),
+          .ecc_event        (ecc_event[sub*`LH_EV_W+:`LH_EV_W])
       );
     end
   endgenerate

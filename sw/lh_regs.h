@@ -73,6 +73,18 @@
 #define LH_REG_RH_ACT_STALLS 0x198u
 #define LH_REG_RH_THROTTLES 0x19Cu
 #define LH_REG_RH_PARITY_ERRS 0x1A0u
+#define LH_REG_MARK0 0x200u
+#define LH_REG_MARK1 0x204u
+#define LH_REG_MARK_CFG 0x208u
+#define LH_REG_ECC_EC0 0x20Cu
+#define LH_REG_ECC_EC1 0x210u
+#define LH_REG_LOG_STATUS 0x214u
+#define LH_REG_LOG_FIRST_INFO 0x220u
+#define LH_REG_LOG_FIRST_ROW 0x224u
+#define LH_REG_LOG_LATEST_INFO 0x228u
+#define LH_REG_LOG_LATEST_ROW 0x22Cu
+#define LH_REG_SCRUB_CTRL 0x240u
+#define LH_REG_SCRUB_INTERVAL 0x244u
 
 /* field helpers */
 #define LH_CTRL_ENABLE (1u << 0)
@@ -99,7 +111,11 @@
 #define LH_IRQ_RH_FAIL_CLOSED (1u << 9)
 #define LH_IRQ_RH_PARITY (1u << 10)
 #define LH_IRQ_THROTTLE (1u << 11)
-#define LH_IRQ_ALL 0xF1Fu
+#define LH_IRQ_ECC_EC (1u << 12)
+#define LH_IRQ_MARK_AUTO (1u << 13)
+#define LH_IRQ_LOG_OVERFLOW (1u << 14)
+#define LH_IRQ_SCRUB_PASS (1u << 15)
+#define LH_IRQ_ALL 0xFF1Fu
 
 #define LH_MAP_CFG_ROW_BITS(v) ((v) & 0x1Fu)
 #define LH_MAP_CFG_TWO_RANKS (1u << 8)
@@ -123,6 +139,31 @@
 #define LH_RH_INJECT_CFG_PARITY (1u << 0)
 #define LH_RH_INJECT_WORD_PARITY0 (1u << 1)
 #define LH_RH_INJECT_WORD_PARITY1 (1u << 2)
+/* mark of one rank, r = 0 or 1, in MARK0 or MARK1 */
+#define LH_MARK(r, device) ((1u | (((device) & 0xFu) << 4)) << (8 * (r)))
+#define LH_MARK_VALID(r) (1u << (8 * (r)))
+#define LH_MARK_DEVICE_OF(value, r) (((value) >> (8 * (r) + 4)) & 0xFu)
+#define LH_MARK_CFG_THRESHOLD(v) ((v) & 0xFFu)
+
+#define LH_LOG_STATUS_OVERFLOW (1u << 0)
+#define LH_LOG_TYPE_OF(info) ((info) & 0x3u)
+#define LH_LOG_SOURCE_OF(info) (((info) >> 2) & 0x3u)
+#define LH_LOG_SUB_OF(info) (((info) >> 4) & 0x1u)
+#define LH_LOG_RANK_OF(info) (((info) >> 5) & 0x1u)
+#define LH_LOG_DEVICE_OF(info) (((info) >> 8) & 0xFu)
+#define LH_LOG_BG_OF(info) (((info) >> 12) & 0x7u)
+#define LH_LOG_BANK_OF(info) (((info) >> 16) & 0x3u)
+#define LH_LOG_COL_OF(info) (((info) >> 24) & 0x7Fu)
+#define LH_LOG_TYPE_CE 1u
+#define LH_LOG_TYPE_EC 2u
+#define LH_LOG_TYPE_UE 3u
+#define LH_LOG_SOURCE_DEMAND 0u
+#define LH_LOG_SOURCE_MERGE 1u
+#define LH_LOG_SOURCE_SCRUB 2u
+#define LH_LOG_DEVICE_NONE 15u
+
+#define LH_SCRUB_CTRL_ENABLE (1u << 0)
+#define LH_SCRUB_INTERVAL(v) ((v) & 0xFFFFFFu)
 
 #define LH_VERSION_VALUE 0x00010000u
 

@@ -154,7 +154,7 @@ module lh_csr_chk (
   // timing apply rule on the active values
   assign ref_bound = cfg_ref_fgr ? 4'd8 : 4'd4;
   always_comb begin
-    active_timing_valid = cfg_lat_rl >= 6'd2 && cfg_lat_wl >= 6'd4;
+    active_timing_valid = cfg_lat_rl >= 6'd2 && cfg_lat_wl >= 6'd4 && cfg_lat_wl <= 6'd16;
     active_timing_valid &= cfg_t_rfc1 != 0 && cfg_t_rfcsb != 0;
     active_timing_valid &= cfg_t_refi >= 16'd64 && cfg_t_refi2 >= 16'd64;
     active_timing_valid &= cfg_ref_postpone != 0 && cfg_ref_postpone <= ref_bound;

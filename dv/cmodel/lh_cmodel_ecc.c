@@ -92,6 +92,29 @@ int lh_ecc_decode_codeword(const uint8_t received[LH_ECC_DEVICES],
   return LH_ECC_CORRECTED;
 }
 
+int lh_ecc_decode_erasure(const uint8_t received[LH_ECC_DEVICES],
+                          uint8_t corrected[LH_ECC_DEVICES], int marked)
+{
+  uint8_t s0 = 0;
+  uint8_t s1 = 0;
+  int d;
+
+  gf_init();
+  memcpy(corrected, received, LH_ECC_DEVICES);
+  for (d = 0; d < LH_ECC_DEVICES; d++) {
+    s0 ^= received[d];
+    s1 = gf_mul(s1, 2) ^ received[d];
+  }
+  if (s0 == 0 && s1 == 0)
+    return LH_ECC_CLEAN;
+
+  /* s0 is the erasure value, s1 must be s0 alpha^(9-p) */
+  if (s1 != gf_mul(s0, gf_exp[LH_ECC_DEVICES - 1 - marked]))
+    return LH_ECC_UNCORRECTABLE;
+  corrected[marked] ^= s0;
+  return LH_ECC_CORRECTED;
+}
+
 /* codeword k is beats 2k and 2k+1, device d is bits 4d+3:4d of each beat */
 uint8_t lh_ecc_burst_symbol(const uint8_t burst[LH_ECC_BURST_BYTES], int codeword,
                             int device)
@@ -130,8 +153,8 @@ void lh_ecc_encode_line(const uint8_t line[LH_ECC_LINE_BYTES],
   }
 }
 
-int lh_ecc_decode_burst(const uint8_t burst[LH_ECC_BURST_BYTES],
-                        uint8_t line[LH_ECC_LINE_BYTES], int *device)
+int lh_ecc_decode_burst_marked(const uint8_t burst[LH_ECC_BURST_BYTES],
+                               uint8_t line[LH_ECC_LINE_BYTES], int marked, int *device)
 {
   uint8_t received[LH_ECC_DEVICES];
   uint8_t corrected[LH_ECC_DEVICES];
@@ -144,6 +167,22 @@ int lh_ecc_decode_burst(const uint8_t burst[LH_ECC_BURST_BYTES],
   for (k = 0; k < LH_ECC_CODEWORDS; k++) {
     for (d = 0; d < LH_ECC_DEVICES; d++)
       received[d] = lh_ecc_burst_symbol(burst, k, d);
+    if (marked >= 0) {
+      switch (lh_ecc_decode_erasure(received, corrected, marked)) {
+      case LH_ECC_UNCORRECTABLE:
+        status = LH_ECC_UNCORRECTABLE;
+        break;
+      case LH_ECC_CORRECTED:
+        if (status == LH_ECC_CLEAN)
+          status = LH_ECC_ERASURE_CORRECTED;
+        *device = marked;
+        break;
+      default:
+        break;
+      }
+      memcpy(&line[8 * k], corrected, LH_ECC_DATA_DEVICES);
+      continue;
+    }
     switch (lh_ecc_decode_codeword(received, corrected, &found)) {
     case LH_ECC_UNCORRECTABLE:
       status = LH_ECC_UNCORRECTABLE;
@@ -161,7 +200,7 @@ int lh_ecc_decode_burst(const uint8_t burst[LH_ECC_BURST_BYTES],
     }
     memcpy(&line[8 * k], corrected, LH_ECC_DATA_DEVICES);
   }
-  if (status != LH_ECC_CORRECTED)
+  if (status != LH_ECC_CORRECTED && status != LH_ECC_ERASURE_CORRECTED)
     *device = -1;
 
   /* an uncorrectable burst gives its data symbols as they came */
@@ -171,6 +210,12 @@ int lh_ecc_decode_burst(const uint8_t burst[LH_ECC_BURST_BYTES],
         line[8 * k + d] = lh_ecc_burst_symbol(burst, k, d);
   }
   return status;
+}
+
+int lh_ecc_decode_burst(const uint8_t burst[LH_ECC_BURST_BYTES],
+                        uint8_t line[LH_ECC_LINE_BYTES], int *device)
+{
+  return lh_ecc_decode_burst_marked(burst, line, -1, device);
 }
 
 static void words_to_bytes(const uint32_t *words, uint8_t *bytes, int count)
@@ -201,16 +246,21 @@ void lh_ecc_dpi_encode(const uint32_t *line, uint32_t *burst)
   bytes_to_words(burst_bytes, burst, LH_ECC_BURST_BYTES);
 }
 
-int lh_ecc_dpi_decode(const uint32_t *burst, uint32_t *line, int *device)
+int lh_ecc_dpi_decode_marked(const uint32_t *burst, uint32_t *line, int marked, int *device)
 {
   uint8_t line_bytes[LH_ECC_LINE_BYTES];
   uint8_t burst_bytes[LH_ECC_BURST_BYTES];
   int status;
 
   words_to_bytes(burst, burst_bytes, LH_ECC_BURST_BYTES);
-  status = lh_ecc_decode_burst(burst_bytes, line_bytes, device);
+  status = lh_ecc_decode_burst_marked(burst_bytes, line_bytes, marked, device);
   bytes_to_words(line_bytes, line, LH_ECC_LINE_BYTES);
   return status;
+}
+
+int lh_ecc_dpi_decode(const uint32_t *burst, uint32_t *line, int *device)
+{
+  return lh_ecc_dpi_decode_marked(burst, line, -1, device);
 }
 
 static int parse_symbols(const char *text, uint8_t *symbols, int count)
@@ -228,8 +278,10 @@ static int parse_symbols(const char *text, uint8_t *symbols, int count)
   return 1;
 }
 
-/* every line is "enc message codeword" or "dec received errors decoded", where
-   errors is the number of symbols corrected or -1 for uncorrectable */
+/* every line is "enc message codeword", "dec received errors decoded", where
+   errors is the number of symbols corrected or -1 for uncorrectable, or
+   "era marked received outcome decoded" with outcome 0 clean, 1 corrected at
+   the marked device and -1 uncorrectable */
 int lh_ecc_check_vectors(const char *path)
 {
   char text[256];
@@ -240,6 +292,7 @@ int lh_ecc_check_vectors(const char *path)
   uint8_t expected[LH_ECC_DEVICES];
   uint8_t computed[LH_ECC_DEVICES];
   int errors;
+  int marked;
   int status;
   int device;
   int vectors = 0;
@@ -265,6 +318,18 @@ int lh_ecc_check_vectors(const char *path)
                            memcmp(computed, expected, LH_ECC_DEVICES) != 0) {
         if (mismatches < 10)
           printf("ecc vectors line %d: decode gives status %d\n", line_number, status);
+        mismatches++;
+      }
+    } else if (sscanf(text, "%7s %d %63s %d %63s", kind, &marked, first, &errors, second) == 5 &&
+               strcmp(kind, "era") == 0 && marked >= 0 && marked < LH_ECC_DEVICES &&
+               errors >= -1 && errors <= 1 &&
+               parse_symbols(first, message, LH_ECC_DEVICES) &&
+               parse_symbols(second, expected, LH_ECC_DEVICES)) {
+      status = lh_ecc_decode_erasure(message, computed, marked);
+      if (status != (errors < 0 ? LH_ECC_UNCORRECTABLE : errors) ||
+          memcmp(computed, expected, LH_ECC_DEVICES) != 0) {
+        if (mismatches < 10)
+          printf("ecc vectors line %d: erasure decode gives status %d\n", line_number, status);
         mismatches++;
       }
     } else if (sscanf(text, "%7s %63s %63s", kind, first, second) == 3 &&

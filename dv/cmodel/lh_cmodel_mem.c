@@ -5,149 +5,36 @@
 #include "svdpi.h"
 #include "lh_cmodel_mem.h"
 
-/* rs(10,8) over gf(2^8), primitive polynomial 0x11d, g(x) = (x + 1)(x + alpha) */
+/* the memory model's builds list only this file, so the ecc model is compiled
+   into it, and every build decodes with the code that the galois vectors check */
+#include "lh_cmodel_ecc.c"
 
-static unsigned char gf_exp[512];
-static int gf_log[256];
-static int gf_ready;
-
-static void gf_init(void)
-{
-    int i, x = 1;
-    if (gf_ready)
-        return;
-    for (i = 0; i < 255; i++) {
-        gf_exp[i] = (unsigned char)x;
-        gf_log[x] = i;
-        x <<= 1;
-        if (x & 0x100)
-            x ^= 0x11d;
-    }
-    for (i = 255; i < 512; i++)
-        gf_exp[i] = gf_exp[i - 255];
-    gf_log[0] = -1;
-    gf_ready = 1;
-}
-
-static unsigned gf_mul(unsigned a, unsigned b)
-{
-    if (a == 0 || b == 0)
-        return 0;
-    return gf_exp[gf_log[a] + gf_log[b]];
-}
-
-static unsigned nibble_get(const uint32_t *burst, int beat, int dev)
-{
-    int bit = beat * 40 + dev * 4;
-    return (burst[bit >> 5] >> (bit & 31)) & 0xfu;
-}
-
-static void nibble_set(uint32_t *burst, int beat, int dev, unsigned v)
-{
-    int bit = beat * 40 + dev * 4;
-    burst[bit >> 5] &= ~(0xfu << (bit & 31));
-    burst[bit >> 5] |= (v & 0xfu) << (bit & 31);
-}
-
-unsigned lh_ecc_symbol(const uint32_t *burst, int codeword, int dev)
-{
-    return nibble_get(burst, 2 * codeword, dev) | (nibble_get(burst, 2 * codeword + 1, dev) << 4);
-}
-
-void lh_ecc_set_symbol(uint32_t *burst, int codeword, int dev, unsigned v)
-{
-    nibble_set(burst, 2 * codeword, dev, v & 0xfu);
-    nibble_set(burst, 2 * codeword + 1, dev, (v >> 4) & 0xfu);
-}
-
-void lh_ecc_encode_words(const uint32_t *line, uint32_t *burst)
-{
-    int k, d;
-    gf_init();
-    memset(burst, 0, LH_BURST_WORDS * sizeof(uint32_t));
-    for (k = 0; k < 8; k++) {
-        unsigned r1 = 0, r0 = 0;
-        for (d = 0; d < 8; d++) {
-            int j = k * 8 + d;
-            unsigned s = (line[j >> 2] >> ((j & 3) * 8)) & 0xffu;
-            unsigned f = s ^ r1;
-            r1 = r0 ^ gf_mul(f, 3);
-            r0 = gf_mul(f, 2);
-            lh_ecc_set_symbol(burst, k, d, s);
-        }
-        lh_ecc_set_symbol(burst, k, 8, r1);
-        lh_ecc_set_symbol(burst, k, 9, r0);
-    }
-}
-
-/* syndromes at 1 and alpha, device d is the coefficient of x^(9-d) */
-int lh_ecc_classify(const uint32_t *burst)
-{
-    int k, d, worst = LH_ECC_CLEAN;
-    gf_init();
-    for (k = 0; k < 8; k++) {
-        unsigned s0 = 0, s1 = 0;
-        for (d = 0; d < 10; d++) {
-            unsigned c = lh_ecc_symbol(burst, k, d);
-            s0 ^= c;
-            s1 ^= gf_mul(c, gf_exp[9 - d]);
-        }
-        if (s0 == 0 && s1 == 0)
-            continue;
-        if (s0 != 0 && s1 != 0) {
-            int pos = (gf_log[s1] - gf_log[s0] + 255) % 255;
-            if (pos <= 9) {
-                if (worst < LH_ECC_CORRECTED)
-                    worst = LH_ECC_CORRECTED;
-                continue;
-            }
-        }
-        worst = LH_ECC_UNCORRECTABLE;
-    }
-    return worst;
-}
-
-void lh_ecc_correct_words(const uint32_t *burst, uint32_t *line)
-{
-    uint32_t fixed[LH_BURST_WORDS];
-    int k, d;
-    gf_init();
-    memcpy(fixed, burst, sizeof(fixed));
-    for (k = 0; k < 8; k++) {
-        unsigned s0 = 0, s1 = 0;
-        for (d = 0; d < 10; d++) {
-            unsigned c = lh_ecc_symbol(burst, k, d);
-            s0 ^= c;
-            s1 ^= gf_mul(c, gf_exp[9 - d]);
-        }
-        if (s0 != 0 && s1 != 0) {
-            int pos = (gf_log[s1] - gf_log[s0] + 255) % 255;
-            if (pos <= 9)
-                lh_ecc_set_symbol(fixed, k, 9 - pos, lh_ecc_symbol(burst, k, 9 - pos) ^ s0);
-        }
-    }
-    memset(line, 0, LH_LINE_WORDS * sizeof(uint32_t));
-    for (k = 0; k < 8; k++)
-        for (d = 0; d < 8; d++) {
-            int j = k * 8 + d;
-            line[j >> 2] |= (lh_ecc_symbol(fixed, k, d) & 0xffu) << ((j & 3) * 8);
-        }
-}
-
-/* dpi wrappers of the code */
 void lh_ecc_encode(const svBitVecVal *line, svBitVecVal *burst)
 {
-    lh_ecc_encode_words(line, burst);
+    lh_ecc_dpi_encode(line, burst);
+}
+
+int lh_ecc_check_marked(const svBitVecVal *burst, int marked)
+{
+    uint32_t line[LH_LINE_WORDS];
+    int device;
+    return lh_ecc_dpi_decode_marked(burst, line, marked, &device);
+}
+
+void lh_ecc_correct_marked(const svBitVecVal *burst, int marked, svBitVecVal *line)
+{
+    int device;
+    lh_ecc_dpi_decode_marked(burst, line, marked, &device);
 }
 
 int lh_ecc_check(const svBitVecVal *burst)
 {
-    return lh_ecc_classify(burst);
+    return lh_ecc_check_marked(burst, -1);
 }
 
 void lh_ecc_correct(const svBitVecVal *burst, svBitVecVal *line)
 {
-    lh_ecc_correct_words(burst, line);
+    lh_ecc_correct_marked(burst, -1, line);
 }
 
 /*

@@ -3,6 +3,7 @@
 
 #include <stdint.h>
 #include "svdpi.h"
+#include "lh_cmodel_ecc.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -10,17 +11,6 @@ extern "C" {
 
 #define LH_LINE_WORDS 16
 #define LH_BURST_WORDS 20
-
-#define LH_ECC_CLEAN 0
-#define LH_ECC_CORRECTED 1
-#define LH_ECC_UNCORRECTABLE 2
-
-/* rs(10,8) code of the burst layout, 512-bit line and 640-bit burst as 32-bit words */
-void lh_ecc_encode_words(const uint32_t *line, uint32_t *burst);
-int lh_ecc_classify(const uint32_t *burst);
-void lh_ecc_correct_words(const uint32_t *burst, uint32_t *line);
-unsigned lh_ecc_symbol(const uint32_t *burst, int codeword, int dev);
-void lh_ecc_set_symbol(uint32_t *burst, int codeword, int dev, unsigned v);
 
 /* transaction-level memory, per byte of every line that a test touches */
 void lh_mem_reset(void);
@@ -36,10 +26,12 @@ int lh_mem_poisoned(long long line);
 int lh_mem_written(long long line);
 int lh_mem_errors(void);
 
-/* dpi */
+/* dpi, marked is -1 for a rank without a mark in force */
 void lh_ecc_encode(const svBitVecVal *line, svBitVecVal *burst);
 int lh_ecc_check(const svBitVecVal *burst);
 void lh_ecc_correct(const svBitVecVal *burst, svBitVecVal *line);
+int lh_ecc_check_marked(const svBitVecVal *burst, int marked);
+void lh_ecc_correct_marked(const svBitVecVal *burst, int marked, svBitVecVal *line);
 
 #ifdef __cplusplus
 }

@@ -1,8 +1,16 @@
 # ecc reference model against galois vectors, and lh_ecc against the model
 ECC_MODEL := dv/cmodel/lh_cmodel_ecc.c
-ECC_RTL := $(RTLDIR)/lh_ecc.v $(RTLDIR)/lh_ecc_enc.v $(RTLDIR)/lh_ecc_dec.v
+ECC_RTL := $(RTLDIR)/lh_ecc.v $(RTLDIR)/lh_ecc_enc.v $(RTLDIR)/lh_ecc_dec.v $(RTLDIR)/lh_ecc_addr.v \
+	$(RTLDIR)/lh_ram_1r1w.v $(RTLDIR)/lh_clock_gate.v
 ECC_CHK := $(wildcard dv/chk/lh_ecc_chk.sv dv/chk/lh_ecc_bind.sv)
 ECC_FLAGS := -CFLAGS -O0
 
 $(eval $(call vtest,ecc_vectors,tb_ecc_vectors,dv/tb/tb_ecc_vectors.sv $(ECC_MODEL),,$(ECC_FLAGS)))
 $(eval $(call vtest,lh_ecc,tb_lh_ecc,dv/tb/tb_lh_ecc.sv $(ECC_CHK) $(ECC_RTL) $(ECC_MODEL),,$(ECC_FLAGS)))
+
+TESTS += lh_ecc_mark_change
+.PHONY: test-lh_ecc_mark_change
+test-lh_ecc_mark_change: $(BUILD)/lh_ecc/Vtb_lh_ecc
+	@mkdir -p $(BUILD)/lh_ecc_mark_change
+	@BUILD=$(BUILD) scripts/run_test.sh lh_ecc_mark_change $(BUILD)/lh_ecc/Vtb_lh_ecc \
+		+verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) +mark_change
