@@ -15,8 +15,8 @@ module lh_csr_chk (
     input logic                      quiescent,
     input logic                      apply_pending,
     input logic                      irq,
-    input logic [              11:0] irq_status_reg,
-    input logic [              11:0] irq_mask_reg,
+    input logic [              15:0] irq_status_reg,
+    input logic [              15:0] irq_mask_reg,
     input logic                      reg_mapped,
     input logic                      reg_lockable,
     input logic                      lock_reg,
@@ -85,7 +85,7 @@ module lh_csr_chk (
   logic [193:0] timing_active;
   logic [117:0] map_active;
   logic [117:0] map_shadow;
-  logic [ 86:0] t8_active;
+  logic [ 87:0] t8_active;
 
   // start after the first reset, and look back only across cycles out of reset
   always_ff @(posedge clk) begin

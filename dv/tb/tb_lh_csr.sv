@@ -7,7 +7,7 @@ module tb_lh_csr;
   import "DPI-C" function string lh_csr_reg_kind(input int index);
   import "DPI-C" function int lh_csr_reg_offset(input int index);
   import "DPI-C" function int lh_csr_reg_reset(input int index, input int reduced);
-  import "DPI-C" function int lh_csr_reg_mask(input int index);
+  import "DPI-C" function int lh_csr_reg_mask(input int index, input int reduced);
   import "DPI-C" function int lh_csr_field(input string name);
   import "DPI-C" function int lh_csr_pack_lat(input int rl, input int wl);
   import "DPI-C" function int lh_csr_pack_ref_ctrl(
@@ -99,6 +99,10 @@ module tb_lh_csr;
   logic [31:0] cfg_qos_map;
   logic [15:0] cfg_throttle_interval;
   logic [3:0] cfg_throttle_force;
+  logic [Sub*`LH_RANKS-1:0] mark_valid;
+  logic [4*Sub*`LH_RANKS-1:0] mark_device;
+  logic cfg_scrub_enable;
+  logic [23:0] cfg_scrub_interval;
 
   // register table from the c side, keyed by name and by offset
   int reg_off[string];
@@ -118,6 +122,7 @@ module tb_lh_csr;
   logic mirror_pending_map = 1'b0;
   logic mirror_pending_timing = 1'b0;
   logic mirror_lock = 1'b0;
+  logic log_overflow = 1'b0;
 
   longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
   int errors = 0;
@@ -197,7 +202,14 @@ module tb_lh_csr;
     .cfg_page_idle_close(cfg_page_idle_close),
     .cfg_qos_map(cfg_qos_map),
     .cfg_throttle_interval(cfg_throttle_interval),
-    .cfg_throttle_force(cfg_throttle_force)
+    .cfg_throttle_force(cfg_throttle_force),
+    .ecc_event_valid('0),
+    .ecc_event('0),
+    .scrub_pass_event('0),
+    .mark_valid(mark_valid),
+    .mark_device(mark_device),
+    .cfg_scrub_enable(cfg_scrub_enable),
+    .cfg_scrub_interval(cfg_scrub_interval)
   );
 
   always @(posedge clk) begin
@@ -336,11 +348,16 @@ module tb_lh_csr;
     case (reg_kind[addr])
       "ro": return addr == off("STATUS") ? status_expected() : reg_reset[addr];
       "wo": return '0;
-      "w1c": return irq_status;
+      "w1c": return addr == off("IRQ_STATUS") ? irq_status : {31'd0, log_overflow};
       "rc": return counter[addr];
       "lock": return {31'd0, mirror_lock};
       default: return mirror[addr];
     endcase
+  endfunction
+
+  function automatic logic writable(int addr);
+    string kind = reg_kind[addr];
+    return kind == "rw" || kind == "lrw" || kind == "map" || kind == "timing";
   endfunction
 
   function automatic logic timing_valid();
@@ -389,6 +406,9 @@ module tb_lh_csr;
   always @(check_requests) if (check_requests != check_answers) begin
     string bad;
     logic [111:0] xor_expected;
+    logic [63:0] marks;
+    logic [31:0] mark;
+    int rank;
     bad = "";
     xor_expected = {act("MAP_XOR3")[15:0], act("MAP_XOR2"), act("MAP_XOR1"), act("MAP_XOR0")};
     if (cfg_map_row_bits !== act("MAP_CFG")[4:0]) bad = {bad, " map_row_bits"};
@@ -431,6 +451,15 @@ module tb_lh_csr;
     if (cfg_qos_map !== act("QOS_MAP")) bad = {bad, " qos_map"};
     if (cfg_throttle_interval !== act("THROTTLE")[15:0]) bad = {bad, " throttle_interval"};
     if (cfg_throttle_force !== act("THROTTLE")[19:16]) bad = {bad, " throttle_force"};
+    marks = {act("MARK1"), act("MARK0")};
+    for (int m = 0; m < Sub * `LH_RANKS; m++) begin
+      mark = marks[32*(m/`LH_RANKS)+:32];
+      rank = m % `LH_RANKS;
+      if (mark_valid[m] !== mark[8*rank] || mark_device[4*m+:4] !== mark[8*rank+4+:4])
+        bad = {bad, $sformatf(" mark%0d", m)};
+    end
+    if (cfg_scrub_enable !== act("SCRUB_CTRL")[0]) bad = {bad, " scrub_enable"};
+    if (cfg_scrub_interval !== act("SCRUB_INTERVAL")[23:0]) bad = {bad, " scrub_interval"};
     if (ctrl_enable !== mirror[off("CTRL")][0]) bad = {bad, " ctrl_enable"};
     if (check_pending_known && apply_pending !== (mirror_pending_map || mirror_pending_timing))
       bad = {bad, " apply_pending"};
@@ -483,8 +512,15 @@ module tb_lh_csr;
         mirror[addr] = data & reg_mask[addr];
         active[addr] = mirror[addr];
       end
+      "lrw": begin
+        if (!mirror_lock) mirror[addr] = data & reg_mask[addr];
+        active[addr] = mirror[addr];
+      end
       "map", "timing": mirror[addr] = data & reg_mask[addr];
-      "w1c": irq_status &= ~data;
+      "w1c": begin
+        if (addr == off("IRQ_STATUS")) irq_status &= ~data;
+        else if (data[0]) log_overflow = 1'b0;
+      end
       "rc": counter[addr] = '0;
       "lock": if (data[0]) mirror_lock = 1'b1;
       default: ;
@@ -513,6 +549,7 @@ module tb_lh_csr;
     mirror_pending_map = 1'b0;
     mirror_pending_timing = 1'b0;
     mirror_lock = 1'b0;
+    log_overflow = 1'b0;
   endtask
 
   // phases
@@ -526,7 +563,7 @@ module tb_lh_csr;
     logic [31:0] value;
     logic [31:0] patterns[5];
     foreach (reg_name[addr]) begin
-      if (reg_kind[addr] != "rw" && reg_kind[addr] != "map" && reg_kind[addr] != "timing") continue;
+      if (!writable(addr)) continue;
       if (addr == off("CTRL")) continue;
       patterns = '{32'hffff_ffff, 32'h0, 32'h5555_aaaa, 32'haaaa_5555, 32'(rand64())};
       foreach (patterns[i]) begin
@@ -564,7 +601,7 @@ module tb_lh_csr;
   task automatic test_strobes();
     logic [3:0] strb;
     foreach (reg_name[addr]) begin
-      if (reg_kind[addr] != "rw" && reg_kind[addr] != "map" && reg_kind[addr] != "timing") continue;
+      if (!writable(addr)) continue;
       strb = 4'(rand_below(15));
       write_reg(addr, ~mirror[addr], 1'b0, strb);
     end
@@ -901,9 +938,10 @@ module tb_lh_csr;
     check_reg(off("LOCK"), field("LH_LOCK_LOCK"), "locked");
     quiescent = 1'b1;
 
-    // shadows, apply and lock refuse writes
+    // shadows, marks, apply and lock refuse writes
     foreach (reg_kind[addr]) begin
-      if (reg_kind[addr] == "map" || reg_kind[addr] == "timing") write_reg(addr, ~mirror[addr], 1'b1);
+      if (reg_kind[addr] == "map" || reg_kind[addr] == "timing" || reg_kind[addr] == "lrw")
+        write_reg(addr, ~mirror[addr], 1'b1);
     end
     write_reg(off("APPLY"), field("LH_APPLY_MAP") | field("LH_APPLY_TIMING"), 1'b1);
     write_reg(off("LOCK"), '0, 1'b1);
@@ -926,8 +964,7 @@ module tb_lh_csr;
   task automatic test_random();
     int targets[$];
     foreach (reg_kind[addr]) begin
-      if (reg_kind[addr] == "rw" || reg_kind[addr] == "map" || reg_kind[addr] == "timing")
-        targets.push_back(addr);
+      if (writable(addr)) targets.push_back(addr);
     end
     quiescent = 1'b0;
     for (int n = 0; n < RandomAccesses; n++) begin
@@ -963,7 +1000,7 @@ module tb_lh_csr;
       reg_name[addr] = lh_csr_reg_name(i);
       reg_kind[addr] = lh_csr_reg_kind(i);
       reg_reset[addr] = lh_csr_reg_reset(i, Reduced);
-      reg_mask[addr] = lh_csr_reg_mask(i);
+      reg_mask[addr] = lh_csr_reg_mask(i, Reduced);
       if (reg_kind[addr] == "timing" && reg_name[addr].substr(0, 1) == "T_") timing_names.push_back(addr);
     end
 
