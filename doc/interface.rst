@@ -955,7 +955,11 @@ force are decoded with that device as an erasure (see `Error correction`_).
 
 Software sets or clears a mark by writing the register. A burst that arrives on
 ``m_phyS_rdata`` in the cycle of the write's access phase or later is decoded
-with the new mark, and an earlier burst with the old one. Once ``LOCK`` is set,
+with the new mark, and an earlier burst with the old one. The outcome of a
+burst, and with it the response, counters, ``IRQ_STATUS`` bits, automatic
+marking count and log record of the burst, follows the mark with which it was
+decoded, also when the mark changes while the burst is in the decoder. Once
+``LOCK`` is set,
 writes to ``MARK0``, ``MARK1`` and ``MARK_CFG`` are refused.
 
 A device is also marked automatically. For every rank and device of each

@@ -25,6 +25,9 @@ module lh_ecc (
     output wire [                              4:0] merge_slot,
     output wire [                   `LH_LINE_W-1:0] merge_data,
     output wire                                     merge_err,
+    output wire                                     scrub_valid,
+    output wire [                   `LH_LINE_W-1:0] scrub_data,
+    output wire [                              1:0] scrub_outcome,
     output wire                                     ce_event,
     output wire                                     ue_event,
     output wire                                     event_valid,
@@ -120,7 +123,7 @@ module lh_ecc (
   assign dec_marked = dec_side[SIDE_MARKED];
   assign dec_mark_index = dec_side[SIDE_DEVICE+:4];
 
-  // return routing by tag kind, scrub returns only count events
+  // return routing by tag kind
   assign dec_kind = dec_tag[`LH_RT_KIND+:2];
   assign tag_slot_unused = dec_tag[`LH_RT_PORT-1];
 
@@ -134,6 +137,11 @@ module lh_ecc (
   assign merge_slot = dec_tag[`LH_RT_SLOT+:5];
   assign merge_data = dec_line;
   assign merge_err = dec_uncorrectable;
+
+  // a scrub read ended by a phy error is uncorrectable to the scrub, so it writes nothing back
+  assign scrub_valid = dec_valid && (dec_kind == `LH_RT_KIND_SCRUB);
+  assign scrub_data = dec_line;
+  assign scrub_outcome = event_type;
 
   // a read completed by a phy error was never decoded, so it is no ecc event
   assign ce_event = dec_valid && dec_corrected && !dec_marked;

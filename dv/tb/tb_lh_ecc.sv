@@ -80,6 +80,9 @@ module tb_lh_ecc;
   logic [4:0] merge_slot;
   logic [`LH_LINE_W-1:0] merge_data;
   logic merge_err;
+  logic scrub_valid;
+  logic [`LH_LINE_W-1:0] scrub_data;
+  logic [1:0] scrub_outcome;
   logic ce_event;
   logic ue_event;
   logic [5:0] cfg_lat_rl;
@@ -87,6 +90,8 @@ module tb_lh_ecc;
   logic [BankRowW-1:0] bank_row;
   logic [Ranks-1:0] mark_valid;
   logic [4*Ranks-1:0] mark_device;
+  logic [Ranks-1:0] mark_valid_next;
+  logic [4*Ranks-1:0] mark_device_next;
   logic event_valid;
   logic [`LH_EV_W-1:0] event_record;
 
@@ -144,6 +149,9 @@ module tb_lh_ecc;
     .merge_slot(merge_slot),
     .merge_data(merge_data),
     .merge_err(merge_err),
+    .scrub_valid(scrub_valid),
+    .scrub_data(scrub_data),
+    .scrub_outcome(scrub_outcome),
     .ce_event(ce_event),
     .ue_event(ue_event),
     .event_valid(event_valid),
@@ -282,10 +290,21 @@ module tb_lh_ecc;
         device = item.marked >= 0 ? item.marked : 15;
       end
     endcase
-    record[3:2] = item.tag[`LH_RT_KIND+:2] == `LH_RT_KIND_MERGE ? 2'd1 : 2'd0;
+    record[3:2] = item.tag[`LH_RT_KIND+:2];
     record[7:4] = 4'(device);
     record[38:8] = item.addr;
     return record;
+  endfunction
+
+  // outcome code of a scrub return, a phy error counts as uncorrectable
+  function automatic logic [1:0] scrub_expected(read_item_t item);
+    if (item.phy_err) return 2'd3;
+    case (item.status)
+      Corrected: return 2'd1;
+      ErasureCorrected: return 2'd2;
+      Uncorrectable: return 2'd3;
+      default: return 2'd0;
+    endcase
   endfunction
 
   // compare with the inputs of earlier cycles, then drive this cycle
@@ -342,6 +361,18 @@ module tb_lh_ecc;
                        old.status, old.marked));
     end
 
+    if (scrub_valid !== (old.valid && old.tag[`LH_RT_KIND+:2] == `LH_RT_KIND_SCRUB))
+      fail($sformatf("scrub_valid %b for tag %h valid %b", scrub_valid, old.tag, old.valid));
+    if (old.valid && scrub_valid === 1'b1) begin
+      reads_checked++;
+      if (scrub_outcome !== scrub_expected(old))
+        fail($sformatf("scrub_outcome %0d, status %0d mark %0d phy_err %b", scrub_outcome,
+                       old.status, old.marked, old.phy_err));
+      else if (scrub_outcome != 2'd3 && scrub_data !== old.line)
+        fail($sformatf("scrub_data %h, expected %h (status %0d mark %0d)", scrub_data, old.line,
+                       old.status, old.marked));
+    end
+
     // event record with the return
     if (event_valid !== (old.valid && !old.phy_err && old.status != Clean))
       fail($sformatf("event_valid %b, status %0d mark %0d phy_err %b valid %b", event_valid,
@@ -356,7 +387,9 @@ module tb_lh_ecc;
       fail($sformatf("ue_event %b, status %0d mark %0d", ue_event, old.status, old.marked));
     read_hist[0] = read_hist[1];
 
-    // this cycle
+    // this cycle, a new mark applies to the burst presented with it
+    mark_valid = mark_valid_next;
+    mark_device = mark_device_next;
     write_hist.valid = write;
     write_hist.line = rand_line();
     wr_line_valid = write;
@@ -392,7 +425,7 @@ module tb_lh_ecc;
     item.phy_err = item.valid && issued.kind == CasePhyError;
     item.addr = issued.addr;
     item.tag = '0;
-    item.tag[`LH_RT_KIND+:2] = rand_below(2) != 0 ? `LH_RT_KIND_DEMAND : `LH_RT_KIND_MERGE;
+    item.tag[`LH_RT_KIND+:2] = 2'(rand_below(3));
     item.tag[`LH_RT_PORT+:2] = 2'(rand64());
     item.tag[`LH_RT_SLOT+:5] = 5'(rand64());
     burst = item.valid ? make_burst(issued.kind, item.marked, issued.other) : rand_burst();
@@ -435,8 +468,8 @@ module tb_lh_ecc;
   endtask
 
   task automatic set_mark(int rank, logic valid, int device);
-    mark_valid[rank] = valid;
-    mark_device[4*rank+:4] = 4'(device);
+    mark_valid_next[rank] = valid;
+    mark_device_next[4*rank+:4] = 4'(device);
   endtask
 
   task automatic drain();
@@ -469,6 +502,8 @@ module tb_lh_ecc;
     open_row = '0;
     mark_valid = '0;
     mark_device = '0;
+    mark_valid_next = '0;
+    mark_device_next = '0;
     reads_sent = 0;
     repeat (16) @(negedge clk);
     rst_n = 1'b1;
