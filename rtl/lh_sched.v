@@ -26,6 +26,13 @@ module lh_sched #(
     input  wire [`LH_PORTS-1:0]                wr_data_valid,
     input  wire [`LH_PORTS*`LH_LINE_W-1:0]     wr_data,
     input  wire [`LH_PORTS*`LH_AXI_STRB_W-1:0] wr_strb,
+    input  wire                                scrub_rd_valid,
+    input  wire [`LH_A_W-1:0]                  scrub_rd_addr,
+    output wire                                scrub_rd_ready,
+    input  wire                                scrub_wr_valid,
+    input  wire [`LH_A_W-1:0]                  scrub_wr_addr,
+    input  wire [`LH_LINE_W-1:0]               scrub_wr_data,
+    output wire                                scrub_wr_ready,
     input  wire [BANKS-1:0]                    bank_open,
     input  wire [BANKS*`LH_ROW_W-1:0]          bank_row,
     input  wire [BANKS-1:0]                    act_ok,
@@ -116,6 +123,34 @@ module lh_sched #(
       .wr_insert_req(wr_insert_req)
   );
 
+  // scrub insertion, only in a cycle without a port insertion of its kind
+  wire scrub_rd_take = scrub_rd_valid & ~rd_insert & ~rq_full;
+  wire rq_insert = rd_insert | scrub_rd_take;
+  wire [`LH_RQ_W-1:0] scrub_rd_req = {scrub_rd_addr, {(`LH_RQ_ADDR) {1'b0}}};
+  wire [`LH_RQ_W-1:0] rq_insert_req = rd_insert ? rd_insert_req : scrub_rd_req;
+
+  // a write-back is dropped while a port write to its line is queued or in the issue register,
+  // because that write issues first and its data is newer
+  wire [3:0] issue_col_op = cmd1_reg[`LH_C_OP+:4];
+  wire [5:0] issue_col_wide = {cmd1_reg[`LH_C_RANK], cmd1_reg[`LH_C_BG+:3], cmd1_reg[`LH_C_BANK+:2]};
+  wire [BANK_IDX_W-1:0] issue_col_bank = issue_col_wide[BANK_IDX_W-1:0];
+  wire issue_col_write = (issue_col_op == `LH_OP_WR) || (issue_col_op == `LH_OP_WRA);
+  wire scrub_wr_issued = issue_col_write &&
+      (issue_col_wide == {scrub_wr_addr[`LH_A_RANK], scrub_wr_addr[`LH_A_BG+:3],
+                          scrub_wr_addr[`LH_A_BANK+:2]}) &&
+      (cmd1_reg[`LH_C_COL+:`LH_COL_W] == scrub_wr_addr[`LH_A_COL+:`LH_COL_W]) &&
+      (bank_row[issue_col_bank*`LH_ROW_W+:`LH_ROW_W] == scrub_wr_addr[`LH_A_ROW+:`LH_ROW_W]);
+  wire scrub_wr_queued;
+  wire scrub_wr_drop = scrub_wr_queued | scrub_wr_issued;
+  wire scrub_wr_take = scrub_wr_valid & ~wr_insert & (scrub_wr_drop | ~wq_full);
+  wire scrub_wr_insert = scrub_wr_take & ~scrub_wr_drop;
+  wire wq_insert = wr_insert | scrub_wr_insert;
+  wire [`LH_WQ_W-1:0] scrub_wr_req = {scrub_wr_addr, {(`LH_WQ_ADDR) {1'b0}}};
+  wire [`LH_WQ_W-1:0] wq_insert_req = wr_insert ? wr_insert_req : scrub_wr_req;
+
+  assign scrub_rd_ready = scrub_rd_take;
+  assign scrub_wr_ready = scrub_wr_take;
+
   // column readiness with the closing bits
   wire [BANKS-1:0] closing;
   wire [RANKS-1:0] rank_closing;
@@ -158,6 +193,7 @@ module lh_sched #(
   wire [1:0] rq_cas_port;
   wire [`LH_ROB_SLOT_W-1:0] rq_cas_slot;
   wire rq_cas_aged;
+  wire rq_cas_scrub;
   wire rq_act_found;
   wire [`LH_A_W-1:0] rq_act_addr;
   wire [1:0] rq_act_port;
@@ -172,9 +208,10 @@ module lh_sched #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_age_cap(cfg_age_cap),
-      .insert(rd_insert),
+      .insert(rq_insert),
       .insert_port(rd_insert_port),
-      .insert_req(rd_insert_req),
+      .insert_scrub(scrub_rd_take),
+      .insert_req(rq_insert_req),
       .insert_wdep_valid(rd_wdep_valid),
       .insert_wdep_idx(rd_wdep_idx),
       .full(rq_full),
@@ -196,6 +233,7 @@ module lh_sched #(
       .cas_port(rq_cas_port),
       .cas_slot(rq_cas_slot),
       .cas_aged(rq_cas_aged),
+      .cas_scrub(rq_cas_scrub),
       .act_found(rq_act_found),
       .act_addr(rq_act_addr),
       .act_port(rq_act_port),
@@ -234,11 +272,15 @@ module lh_sched #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_age_cap(cfg_age_cap),
-      .insert(wr_insert),
+      .insert(wq_insert),
       .insert_port(wr_insert_port),
-      .insert_req(wr_insert_req),
-      .rd_insert(rd_insert),
-      .rd_insert_addr(rd_insert_req[`LH_RQ_ADDR+:`LH_A_W]),
+      .insert_scrub(scrub_wr_insert),
+      .insert_req(wq_insert_req),
+      .scrub_addr(scrub_wr_addr),
+      .scrub_match(scrub_wr_queued),
+      .scrub_data(scrub_wr_data),
+      .rd_insert(rq_insert),
+      .rd_insert_addr(rq_insert_req[`LH_RQ_ADDR+:`LH_A_W]),
       .rd_wdep_valid(rd_wdep_valid),
       .rd_wdep_idx(rd_wdep_idx),
       .wr_data_valid(wr_data_valid),
@@ -400,6 +442,9 @@ module lh_sched #(
       .last_group(last_group)
   );
 
+  // a scrub read has port and slot zero, so its tag is the demand tag with the scrub kind
+  wire [`LH_RT_W-1:0] scrub_tag = {`LH_RT_KIND_SCRUB, {(`LH_RT_KIND) {1'b0}}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd0_reg <= {`LH_CMD_W{1'b0}};
@@ -412,7 +457,7 @@ module lh_sched #(
       cmd0_mit_reg <= row_mit;
       cmd0_port_reg <= row_port;
       cmd1_reg <= col_cmd;
-      rd_tag_reg <= col_tag;
+      rd_tag_reg <= col_tag | ((rq_take && rq_cas_scrub) ? scrub_tag : {`LH_RT_W{1'b0}});
     end
   end
 

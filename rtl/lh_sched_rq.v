@@ -11,6 +11,7 @@ module lh_sched_rq #(
     input  wire [15:0]                  cfg_age_cap,
     input  wire                         insert,
     input  wire [1:0]                   insert_port,
+    input  wire                         insert_scrub,
     input  wire [`LH_RQ_W-1:0]          insert_req,
     input  wire                         insert_wdep_valid,
     input  wire [`LH_WQ_IDX_W-1:0]      insert_wdep_idx,
@@ -33,6 +34,7 @@ module lh_sched_rq #(
     output reg  [1:0]                   cas_port,
     output reg  [`LH_ROB_SLOT_W-1:0]    cas_slot,
     output reg                          cas_aged,
+    output reg                          cas_scrub,
     output wire                         act_found,
     output reg  [`LH_A_W-1:0]           act_addr,
     output reg  [1:0]                   act_port,
@@ -55,6 +57,7 @@ module lh_sched_rq #(
   reg [DEPTH-1:0]             aged_reg;
   reg [DEPTH-1:0]             wdep_reg;
   reg [DEPTH-1:0]             rdep_reg;
+  reg [DEPTH-1:0]             scrub_reg;
   reg [`LH_A_W-1:0]           addr_reg     [0:DEPTH-1];
   reg [1:0]                   port_reg     [0:DEPTH-1];
   reg [`LH_ROB_SLOT_W-1:0]    slot_reg     [0:DEPTH-1];
@@ -201,6 +204,7 @@ module lh_sched_rq #(
     cas_port = 2'd0;
     cas_slot = {`LH_ROB_SLOT_W{1'b0}};
     cas_aged = 1'b0;
+    cas_scrub = 1'b0;
     act_addr = {`LH_A_W{1'b0}};
     act_port = 2'd0;
     for (i = 0; i < DEPTH; i = i + 1) begin
@@ -210,6 +214,7 @@ module lh_sched_rq #(
         cas_port = cas_port | port_reg[i];
         cas_slot = cas_slot | slot_reg[i];
         cas_aged = cas_aged | aged_reg[i];
+        cas_scrub = cas_scrub | scrub_reg[i];
       end
       if (act_winner[i]) begin
         act_addr = act_addr | addr_reg[i];
@@ -241,6 +246,7 @@ module lh_sched_rq #(
       aged_reg <= {DEPTH{1'b0}};
       wdep_reg <= {DEPTH{1'b0}};
       rdep_reg <= {DEPTH{1'b0}};
+      scrub_reg <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         addr_reg[i] <= {`LH_A_W{1'b0}};
         port_reg[i] <= 2'd0;
@@ -258,6 +264,7 @@ module lh_sched_rq #(
           aged_reg[i] <= 1'b0;
           wdep_reg[i] <= insert_wdep_valid;
           rdep_reg[i] <= |line_match;
+          scrub_reg[i] <= insert_scrub;
           addr_reg[i] <= insert_addr;
           port_reg[i] <= insert_port;
           slot_reg[i] <= insert_req[`LH_RQ_SLOT+:`LH_ROB_SLOT_W];
@@ -302,17 +309,17 @@ module lh_sched_rq #(
     end
   end
 
-  // read releases and port occupancy
+  // read releases and port occupancy, scrub reads belong to no port
   integer p;
   reg [`LH_PORTS*7-1:0] port_count_next;
 
   always @* begin
     port_count_next = port_count_reg;
     for (p = 0; p < `LH_PORTS; p = p + 1) begin
-      if (insert && insert_port == p[1:0]) begin
+      if (insert && !insert_scrub && insert_port == p[1:0]) begin
         port_count_next[p*7+:7] = port_count_next[p*7+:7] + 7'd1;
       end
-      if (cas_take && cas_port == p[1:0]) begin
+      if (cas_take && !cas_scrub && cas_port == p[1:0]) begin
         port_count_next[p*7+:7] = port_count_next[p*7+:7] - 7'd1;
       end
     end

@@ -11,7 +11,11 @@ module lh_sched_wq #(
     input  wire [15:0]                         cfg_age_cap,
     input  wire                                insert,
     input  wire [1:0]                          insert_port,
+    input  wire                                insert_scrub,
     input  wire [`LH_WQ_W-1:0]                 insert_req,
+    input  wire [`LH_A_W-1:0]                  scrub_addr,
+    output wire                                scrub_match,
+    input  wire [`LH_LINE_W-1:0]               scrub_data,
     input  wire                                rd_insert,
     input  wire [`LH_A_W-1:0]                  rd_insert_addr,
     output wire                                rd_wdep_valid,
@@ -88,6 +92,7 @@ module lh_sched_wq #(
   reg [DEPTH-1:0]        merge_issued_reg;
   reg [DEPTH-1:0]        merge_done_reg;
   reg [DEPTH-1:0]        drop_reg;
+  reg [DEPTH-1:0]        scrub_reg;
   reg [`LH_A_W-1:0]      addr_reg      [0:DEPTH-1];
   reg [1:0]              port_reg      [0:DEPTH-1];
   reg [`LH_WTAG_W-1:0]   tag_reg       [0:DEPTH-1];
@@ -193,6 +198,17 @@ module lh_sched_wq #(
     insert_hit = insert_hit & insert_open;
   end
 
+  // a scrub write-back finds a port write to its line still queued
+  reg [DEPTH-1:0] scrub_line;
+
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      scrub_line[i] = valid_reg[i] & (addr_reg[i] == scrub_addr);
+    end
+  end
+
+  assign scrub_match = |scrub_line;
+
   // the write taken in the same cycle is ordered before the read
   wire rd_bypass = insert & (insert_addr == rd_insert_addr);
   assign rd_wdep_valid = rd_bypass | (|rd_match);
@@ -280,6 +296,7 @@ module lh_sched_wq #(
   reg wr_partial;
   reg [1:0] wr_line_sel;
   reg [1:0] wr_port;
+  reg wr_scrub;
   reg [`LH_WTAG_W-1:0] wr_tag;
 
   always @* begin
@@ -288,6 +305,7 @@ module lh_sched_wq #(
     wr_partial = 1'b0;
     wr_line_sel = 2'd0;
     wr_port = 2'd0;
+    wr_scrub = 1'b0;
     wr_tag = {`LH_WTAG_W{1'b0}};
     merge_idx = {IDX_W{1'b0}};
     merge_addr = {`LH_A_W{1'b0}};
@@ -302,6 +320,7 @@ module lh_sched_wq #(
         wr_partial = wr_partial | partial_reg[i];
         wr_line_sel = wr_line_sel | line_reg[i];
         wr_port = wr_port | port_reg[i];
+        wr_scrub = wr_scrub | scrub_reg[i];
         wr_tag = wr_tag | tag_reg[i];
       end
       if (merge_winner[i]) begin
@@ -380,6 +399,7 @@ module lh_sched_wq #(
       merge_issued_reg <= {DEPTH{1'b0}};
       merge_done_reg <= {DEPTH{1'b0}};
       drop_reg <= {DEPTH{1'b0}};
+      scrub_reg <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         addr_reg[i] <= {`LH_A_W{1'b0}};
         port_reg[i] <= 2'd0;
@@ -401,6 +421,7 @@ module lh_sched_wq #(
           merge_issued_reg[i] <= 1'b0;
           merge_done_reg[i] <= 1'b0;
           drop_reg[i] <= 1'b0;
+          scrub_reg[i] <= insert_scrub;
           addr_reg[i] <= insert_addr;
           port_reg[i] <= insert_port;
           tag_reg[i] <= insert_req[`LH_WQ_TAG+:`LH_WTAG_W];
@@ -476,7 +497,7 @@ module lh_sched_wq #(
     end
   end
 
-  // counts
+  // counts, scrub write-backs belong to no port
   integer p;
   reg [`LH_PORTS*6-1:0] port_count_next;
   wire [1:0] drop_port = port_reg[drop_idx];
@@ -484,10 +505,10 @@ module lh_sched_wq #(
   always @* begin
     port_count_next = port_count_reg;
     for (p = 0; p < `LH_PORTS; p = p + 1) begin
-      if (insert && insert_port == p[1:0]) begin
+      if (insert && !insert_scrub && insert_port == p[1:0]) begin
         port_count_next[p*6+:6] = port_count_next[p*6+:6] + 6'd1;
       end
-      if (wr_take && wr_port == p[1:0]) begin
+      if (wr_take && !wr_scrub && wr_port == p[1:0]) begin
         port_count_next[p*6+:6] = port_count_next[p*6+:6] - 6'd1;
       end
       if (drop_take && drop_port == p[1:0]) begin
@@ -537,24 +558,28 @@ module lh_sched_wq #(
 
   // write data ram, filled the cycle after insertion
   reg fill_reg;
+  reg fill_scrub_reg;
   reg [IDX_W-1:0] fill_idx_reg;
   reg [1:0] fill_port_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_reg <= 1'b0;
+      fill_scrub_reg <= 1'b0;
       fill_idx_reg <= {IDX_W{1'b0}};
       fill_port_reg <= 2'd0;
     end else begin
       fill_reg <= insert;
+      fill_scrub_reg <= insert_scrub;
       fill_idx_reg <= free_idx;
       fill_port_reg <= insert_port;
     end
   end
 
-  wire fill_valid = fill_reg & wr_data_valid[fill_port_reg];
-  wire [DATA_W-1:0] fill_data = {wr_strb[fill_port_reg*`LH_AXI_STRB_W+:`LH_AXI_STRB_W],
-                                 wr_data[fill_port_reg*`LH_LINE_W+:`LH_LINE_W]};
+  wire fill_valid = fill_reg & (fill_scrub_reg | wr_data_valid[fill_port_reg]);
+  wire [DATA_W-1:0] fill_data = fill_scrub_reg ? {{`LH_AXI_STRB_W{1'b1}}, scrub_data} :
+      {wr_strb[fill_port_reg*`LH_AXI_STRB_W+:`LH_AXI_STRB_W],
+       wr_data[fill_port_reg*`LH_LINE_W+:`LH_LINE_W]};
 
   // write data out: ram read in the issue cycle, merge, register
   reg issue_reg;

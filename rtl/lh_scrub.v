@@ -21,7 +21,8 @@ module lh_scrub (
     input  wire                                     scrub_valid,
     input  wire [                   `LH_LINE_W-1:0] scrub_data,
     input  wire [                              1:0] scrub_outcome,
-    output wire                                     pass_event
+    output wire                                     pass_event,
+    output wire                                     idle
 );
 
   localparam RANK_BITS = (`LH_RANKS > 1) ? 1 : 0;
@@ -251,5 +252,6 @@ module lh_scrub (
   assign scrub_wr_addr = line_addr_reg;
   assign scrub_wr_data = line_data_reg;
   assign pass_event = pass_event_reg;
+  assign idle = (state_reg == ST_IDLE);
 
 endmodule

@@ -91,7 +91,13 @@ module lh_subch (
     input  wire [`LH_RANKS-1:0]                ecc_mark_valid,
     input  wire [4*`LH_RANKS-1:0]              ecc_mark_device,
     output wire                                ecc_event_valid,
-    output wire [`LH_EV_W-1:0]                 ecc_event
+    output wire [`LH_EV_W-1:0]                 ecc_event,
+    input  wire                                scrub_run,
+    input  wire                                scrub_pause,
+    input  wire                                cfg_scrub_enable,
+    input  wire [23:0]                         cfg_scrub_interval,
+    input  wire                                cfg_map_two_ranks,
+    output wire                                scrub_pass_event
 );
 
   localparam RANKS = `LH_RANKS;
@@ -193,6 +199,14 @@ module lh_subch (
   wire [1:0] mit_port;
   wire [BANKS-1:0] bank_hold;
   wire [BANKS-1:0] bank_busy;
+  wire scrub_rd_valid;
+  wire [`LH_A_W-1:0] scrub_rd_addr;
+  wire scrub_rd_ready;
+  wire scrub_wr_valid;
+  wire [`LH_A_W-1:0] scrub_wr_addr;
+  wire [`LH_LINE_W-1:0] scrub_wr_data;
+  wire scrub_wr_ready;
+  wire scrub_idle;
 
   lh_sched u_sched (
       .clk(clk),
@@ -216,6 +230,13 @@ module lh_subch (
       .wr_data_valid(wr_data_valid),
       .wr_data(wr_data),
       .wr_strb(wr_strb),
+      .scrub_rd_valid(scrub_rd_valid),
+      .scrub_rd_addr(scrub_rd_addr),
+      .scrub_rd_ready(scrub_rd_ready),
+      .scrub_wr_valid(scrub_wr_valid),
+      .scrub_wr_addr(scrub_wr_addr),
+      .scrub_wr_data(scrub_wr_data),
+      .scrub_wr_ready(scrub_wr_ready),
       .bank_open(bank_open),
       .bank_row(bank_row),
       .act_ok(act_ok),
@@ -375,7 +396,8 @@ module lh_subch (
       .idle(mit_idle)
   );
 
-  assign idle = sched_idle & rh_idle & mit_idle & ~wr_issue & (wr_flight_reg == {FLIGHT_W{1'b0}});
+  assign idle = sched_idle & rh_idle & mit_idle & scrub_idle & ~wr_issue &
+      (wr_flight_reg == {FLIGHT_W{1'b0}});
 
   // phy interface and ecc
   wire enc_valid;
@@ -384,6 +406,9 @@ module lh_subch (
   wire [`LH_BURST_W-1:0] rd_burst;
   wire [`LH_RT_W-1:0] rd_tag_out;
   wire rd_phy_err;
+  wire scrub_ret_valid;
+  wire [`LH_LINE_W-1:0] scrub_ret_data;
+  wire [1:0] scrub_ret_outcome;
 
   lh_phy u_phy (
       .clk(clk),
@@ -434,10 +459,39 @@ module lh_subch (
       .merge_slot(merge_slot),
       .merge_data(merge_data),
       .merge_err(merge_err),
+      .scrub_valid(scrub_ret_valid),
+      .scrub_data(scrub_ret_data),
+      .scrub_outcome(scrub_ret_outcome),
       .ce_event(ecc_ce_event),
       .ue_event(ecc_ue_event),
       .event_valid(ecc_event_valid),
       .event_record(ecc_event)
+  );
+
+  // patrol scrub
+  lh_scrub u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(scrub_run),
+      .pause(scrub_pause),
+      .cfg_scrub_enable(cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_map_row_bits(cfg_map_row_bits),
+      .cfg_map_two_ranks(cfg_map_two_ranks),
+      .cmd1(cmd1),
+      .bank_row(bank_row),
+      .scrub_rd_valid(scrub_rd_valid),
+      .scrub_rd_addr(scrub_rd_addr),
+      .scrub_rd_ready(scrub_rd_ready),
+      .scrub_wr_valid(scrub_wr_valid),
+      .scrub_wr_addr(scrub_wr_addr),
+      .scrub_wr_data(scrub_wr_data),
+      .scrub_wr_ready(scrub_wr_ready),
+      .scrub_valid(scrub_ret_valid),
+      .scrub_data(scrub_ret_data),
+      .scrub_outcome(scrub_ret_outcome),
+      .pass_event(scrub_pass_event),
+      .idle(scrub_idle)
   );
 
   assign m_phy_cmd0 = cmd0;

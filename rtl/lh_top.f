@@ -33,6 +33,7 @@ rtl/lh_sched_pick.v
 rtl/lh_sched_row.v
 rtl/lh_sched_rq.v
 rtl/lh_sched_wq.v
+rtl/lh_scrub.v
 rtl/lh_subch.v
 rtl/lh_sync.v
 rtl/lh_top.v

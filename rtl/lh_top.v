@@ -426,7 +426,8 @@ module lh_top (
   wire [4*SUBCH*`LH_RANKS-1:0]    mark_device;
   wire                            cfg_scrub_enable;
   wire [23:0]                     cfg_scrub_interval;
-  wire                            scrub_cfg_unused;
+  wire [SUBCH-1:0]                scrub_run;
+  wire [SUBCH-1:0]                scrub_pass_event;
 
   // phy ports packed by subchannel
   wire [SUBCH*`LH_CMD_W-1:0]   phy_cmd0;
@@ -457,12 +458,12 @@ module lh_top (
   assign phy_init_done = {m_phy1_init_done, m_phy0_init_done};
 `endif
 
-  // the scrub configuration waits for lh_scrub
-  assign scrub_cfg_unused = ^{cfg_scrub_enable, cfg_scrub_interval};
-
   // admission and quiescence
   assign port_enable = ctrl_enable & (&init_done) & ~apply_pending;
   assign quiescent = (&axi_idle) & (&sub_idle);
+
+  // each scrub runs on its own subchannel's init done
+  assign scrub_run = {SUBCH{ctrl_enable & ~apply_pending}} & init_done;
 
   lh_sync #(
       .WIDTH(2)
@@ -502,7 +503,7 @@ module lh_top (
       .mit_charge_port  (mit_charge_port),
       .ecc_event_valid  (ecc_event_valid),
       .ecc_event        (ecc_event),
-      .scrub_pass_event ({SUBCH{1'b0}}),
+      .scrub_pass_event (scrub_pass_event),
       .mark_valid       (mark_valid),
       .mark_device      (mark_device),
       .cfg_scrub_enable (cfg_scrub_enable),
@@ -766,7 +767,13 @@ module lh_top (
           .ecc_mark_valid   (mark_valid[sub*`LH_RANKS+:`LH_RANKS]),
           .ecc_mark_device  (mark_device[sub*4*`LH_RANKS+:4*`LH_RANKS]),
           .ecc_event_valid  (ecc_event_valid[sub]),
-          .ecc_event        (ecc_event[sub*`LH_EV_W+:`LH_EV_W])
+          .ecc_event        (ecc_event[sub*`LH_EV_W+:`LH_EV_W]),
+          .scrub_run        (scrub_run[sub]),
+          .scrub_pause      (1'b0),
+          .cfg_scrub_enable (cfg_scrub_enable),
+          .cfg_scrub_interval(cfg_scrub_interval),
+          .cfg_map_two_ranks(cfg_map_two_ranks),
+          .scrub_pass_event (scrub_pass_event[sub])
       );
     end
   endgenerate

@@ -54,7 +54,14 @@ module lh_sched_chk #(
     input logic [`LH_A_W-1:0]         col_addr,
     input logic [`LH_MERGE_LINES-1:0] line_busy,
     input logic [1:0]                 wq_line [WQ],
-    input logic [WQ-1:0]              wq_drop
+    input logic [WQ-1:0]              wq_drop,
+    input logic                       rq_insert,
+    input logic                       wq_insert,
+    input logic [RQ-1:0]              rq_scrub,
+    input logic [WQ-1:0]              wq_scrub,
+    input logic                       scrub_rd_ready,
+    input logic                       scrub_wr_ready,
+    input logic                       scrub_wr_drop
 );
 
   // issue-register decode
@@ -119,8 +126,8 @@ module lh_sched_chk #(
       cycle <= 0;
     end else begin
       cycle <= cycle + 1;
-      if (rd_insert) rq_stamp[rq_free_idx] <= 2 * cycle + 1;
-      if (wr_insert) wq_stamp[wq_free_idx] <= 2 * cycle;
+      if (rq_insert) rq_stamp[rq_free_idx] <= 2 * cycle + 1;
+      if (wq_insert) wq_stamp[wq_free_idx] <= 2 * cycle;
     end
   end
 
@@ -174,10 +181,10 @@ module lh_sched_chk #(
         rd_count[p] = 0;
         wr_count[p] = 0;
       end
-      for (int i = 0; i < RQ; i++) if (rq_valid[i]) rd_count[rq_port[i]]++;
+      for (int i = 0; i < RQ; i++) if (rq_valid[i] && !rq_scrub[i]) rd_count[rq_port[i]]++;
       for (int i = 0; i < WQ; i++)
         if (wq_valid[i]) begin
-          wr_count[wq_port[i]]++;
+          if (!wq_scrub[i]) wr_count[wq_port[i]]++;
           wr_total++;
         end
       for (int p = 0; p < `LH_PORTS; p++) begin
@@ -205,6 +212,14 @@ module lh_sched_chk #(
       end
     end
   end
+
+  // scrub insertion waits for a cycle without a port insertion of its kind
+  assert property (@(posedge clk) disable iff (!rst_n) !(scrub_rd_ready && rd_insert))
+  else $error("lh_sched_chk: scrub read inserted beside a port read");
+  assert property (@(posedge clk) disable iff (!rst_n) !(scrub_wr_ready && wr_insert))
+  else $error("lh_sched_chk: scrub write-back taken beside a port write");
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_wr_ready |-> scrub_wr_drop || wq_insert)
+  else $error("lh_sched_chk: scrub write-back taken without insertion or drop");
 
   wire inputs_unused = ^{rd_insert_port};
 
@@ -258,5 +273,12 @@ bind lh_sched lh_sched_chk u_lh_sched_chk (
     .col_addr(u_col.addr),
     .line_busy(u_wq.line_busy_reg),
     .wq_line(u_wq.line_reg),
-    .wq_drop(u_wq.drop_reg)
+    .wq_drop(u_wq.drop_reg),
+    .rq_insert(rq_insert),
+    .wq_insert(wq_insert),
+    .rq_scrub(u_rq.scrub_reg),
+    .wq_scrub(u_wq.scrub_reg),
+    .scrub_rd_ready(scrub_rd_ready),
+    .scrub_wr_ready(scrub_wr_ready),
+    .scrub_wr_drop(scrub_wr_drop)
 );

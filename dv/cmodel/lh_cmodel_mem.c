@@ -4,10 +4,7 @@
 #include <stdint.h>
 #include "svdpi.h"
 #include "lh_cmodel_mem.h"
-
-/* the memory model's builds list only this file, so the ecc model is compiled
-   into it, and every build decodes with the code that the galois vectors check */
-#include "lh_cmodel_ecc.c"
+#include "lh_cmodel_ecc.h"
 
 void lh_ecc_encode(const svBitVecVal *line, svBitVecVal *burst)
 {

@@ -1,11 +1,11 @@
 # device model self-test and top-level tests
-DDR5_MODEL_SRC := dv/cmodel/lh_cmodel_mem.c dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv
+DDR5_MODEL_SRC := dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_ecc.c dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv
 
 $(eval $(call vtest,ddr5_model,tb_lh_ddr5,$(DDR5_MODEL_SRC) dv/tb/tb_lh_ddr5.sv,))
 
 # top level: one build per configuration, shared by the modes
 TOP_RTL = $(filter-out $(RTLDIR)/lh_top_%,$(wildcard $(RTLDIR)/lh_*.v))
-TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_map.c dv/tb/tb_lh_top_cfg.c \
+TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_ecc.c dv/cmodel/lh_cmodel_map.c dv/tb/tb_lh_top_cfg.c \
 	dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv dv/tb/tb_lh_top_axi_if.sv dv/tb/tb_lh_top_pkg.sv \
 	dv/tb/tb_lh_top.sv $(wildcard dv/chk/*.sv) $(TOP_RTL)
 
@@ -28,7 +28,7 @@ test-$(1): $(BUILD)/$(2)/V$(3)
 endef
 
 # ordering case c (scrub write-back against a port write) waits for patrol scrub
-TOP_MODES := random decerr ue reset phy_err seq_bw rand_bw refresh qos_starve same_id_line \
+TOP_MODES := random decerr ue reset phy_err scrub seq_bw rand_bw refresh qos_starve same_id_line \
 	partial_urgent single_writer merge_chain merge_ue
 
 $(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))

@@ -214,7 +214,17 @@ module tb_lh_subch;
       .idle(idle),
       .ecc_ce_event(ecc_ce_event),
       .ecc_ue_event(ecc_ue_event),
-      .phy_err_event(phy_err_event)
+      .phy_err_event(phy_err_event),
+      .ecc_mark_valid('0),
+      .ecc_mark_device('0),
+      .ecc_event_valid(ecc_event_valid),
+      .ecc_event(ecc_event),
+      .scrub_run(scrub_on),
+      .scrub_pause(1'b0),
+      .cfg_scrub_enable(scrub_on),
+      .cfg_scrub_interval(scrub_interval),
+      .cfg_map_two_ranks(RANKS > 1),
+      .scrub_pass_event(scrub_pass_event)
   );
 
   lh_ddr5_model #(
@@ -269,6 +279,13 @@ module tb_lh_subch;
   int phy_err_count;
   int ce_count;
   int ue_count;
+  int scrub_events;
+  int scrub_passes;
+  logic scrub_on = 1'b0;
+  logic [23:0] scrub_interval = 24'd1;
+  logic ecc_event_valid;
+  logic [`LH_EV_W-1:0] ecc_event;
+  logic scrub_pass_event;
 
   // phy monitor
   int open_row[RANKS][BGS][4];
@@ -671,6 +688,8 @@ module tb_lh_subch;
       end
       if (ecc_ce_event) ce_count++;
       if (ecc_ue_event) ue_count++;
+      if (ecc_event_valid && ecc_event[`LH_EV_SOURCE+:2] == 2'd2) scrub_events++;
+      if (scrub_pass_event) scrub_passes++;
       phy_cycle(cycle);
       port_cycle(cycle);
       rd_voq_valid <= rd_valid_next;
@@ -1310,6 +1329,63 @@ module tb_lh_subch;
     if (ue_count == 0) fail("no uncorrectable event seen");
   endtask
 
+  // patrol scrub over the first lines of a pass, row 0 of bank 0, bank group 0 and rank 0, with
+  // a stuck device on that row, so every scrub read is corrected and written back while a
+  // port keeps writing one of the lines
+  localparam int ScrubLines = 64;
+
+  task automatic mode_scrub();
+    addr_t hot;
+    tb_line flipped;
+    logic [`LH_BURST_W-1:0] stored;
+    logic [`LH_BURST_W-1:0] mask;
+    int writes;
+    int waited;
+
+    for (int col = 0; col < ScrubLines; col++) void'(line_of(make_addr(0, 0, 0, 0, col)));
+    flipped = line_of(make_addr(0, 0, 0, 0, 5));
+    hot = make_addr(0, 0, 0, 0, 30);
+    mask = '0;
+    for (int k = 0; k < 16; k++) mask[k*40+12+:4] = 4'(k + 1);
+    dram.flip_bits(0, 0, 0, 0, 5, mask);
+    dram.fail_device(3, 1'b0, 4'h6, 0, 0, 0, 0, 0);
+
+    scrub_interval = 24'd1;
+    scrub_on = 1'b1;
+    writes = 0;
+    waited = 0;
+    while (dut.u_scrub.index_reg < ScrubLines) begin
+      if (dut.u_scrub.index_reg >= 26 && dut.u_scrub.index_reg <= 34 && waited % 3 == 0) begin
+        void'(add_write(writes % PORTS, hot, 0, 1'b0, random_line(), '1));
+        writes++;
+      end
+      tick();
+      waited++;
+      if (waited > 20000) begin
+        fail("the scrub did not pass the first lines within 20000 cycles");
+        break;
+      end
+    end
+    scrub_on = 1'b0;
+    drain("scrub");
+    dram.clear_device_faults();
+
+    void'(dram.peek(0, 0, 0, 0, 5, stored));
+    if (stored != encode(flipped.init)) fail("the scrub did not write back the corrected line");
+    if (scrub_events < ScrubLines || scrub_events > ScrubLines + 1)
+      fail($sformatf("%0d scrub events for %0d lines, each read corrected", scrub_events,
+                     ScrubLines));
+    if (scrub_passes != 0) fail("a scrub pass completed on the first lines");
+    if (writes == 0) fail("no port write met the scrub");
+
+    // the scrubbed lines read back with their last written data
+    void'(add_read(0, hot, 0));
+    void'(add_read(1, make_addr(0, 0, 0, 0, 5), 0));
+    drain("scrub reads");
+    $display("scrub: %0d scrub events, %0d port writes to the line under the scrub, %0d cycles",
+             scrub_events, writes, waited);
+  endtask
+
   task automatic mode_phy_err();
     // one bank group per rank keeps CAS two cycles apart, so an early burst never
     // lands on the cycle of the previous read
@@ -1408,6 +1484,8 @@ module tb_lh_subch;
     phy_err_last = -1;
     phy_err_count = 0;
     ce_count = 0;
+    scrub_events = 0;
+    scrub_passes = 0;
     ue_count = 0;
     cas_count = 0;
     rd_count = 0;
@@ -1476,6 +1554,7 @@ module tb_lh_subch;
       "ue": mode_ue();
       "phy_err": mode_phy_err();
       "act_rate": mode_act_rate();
+      "scrub": mode_scrub();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 

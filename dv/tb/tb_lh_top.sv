@@ -760,6 +760,93 @@ module tb_lh_top;
     wait_idle(5000);
   endtask
 
+  // patrol scrub over the first row of each subchannel: one device error per subchannel is
+  // written back corrected, logged as a scrub event, and reads clean afterwards
+  task automatic run_scrub();
+    bit [511:0] data[SUBCH][128];
+    int targets[2] = '{5, 9};
+    int devices[2] = '{3, 7};
+    bit [31:0] expected[2];
+    int value;
+    int first;
+    int latest;
+    int rows[2];
+    bit log_ok;
+
+    for (int sub = 0; sub < SUBCH; sub++) begin
+      for (int col = 0; col < 128; col++) begin
+        axi_burst burst;
+        burst = line_burst(1'b1, sub, line_at(sub, 0, 0, 0, col), 0);
+        agents[(2 * sub + col) % 4].queue_burst(burst);
+        data[sub][col] = burst.line_data[0];
+      end
+    end
+    wait_idle(20000);
+    wait_quiescent(5000);
+
+    // one failing device in one line of each subchannel, bits that one device drives
+    for (int sub = 0; sub < SUBCH; sub++) begin
+      bit [639:0] mask;
+      longint line;
+      line = line_at(sub, 0, 0, 0, targets[sub]);
+      wait_stored(line, data[sub][targets[sub]], 5000);
+      mask = '0;
+      for (int k = 0; k < 16; k++) mask[k*40+devices[sub]*4+:4] = 4'(k + 1);
+      if (sub == 0) dram0.flip_bits(0, 0, 0, 0, targets[sub], mask);
+`ifndef LH_REDUCED
+      else dram1.flip_bits(0, 0, 0, 0, targets[sub], mask);
+`endif
+      expected[sub] = 32'd1 | (32'd2 << 2) | (32'(sub) << 4) | (32'(devices[sub]) << 8) |
+          (32'(targets[sub]) << 24);
+    end
+
+    apb_set(`LH_REG_SCRUB_INTERVAL, 1);
+    apb_set(`LH_REG_SCRUB_CTRL, 1);
+    for (int sub = 0; sub < SUBCH; sub++)
+      wait_stored(line_at(sub, 0, 0, 0, targets[sub]), data[sub][targets[sub]], 20000);
+    apb_set(`LH_REG_SCRUB_CTRL, 0);
+    wait_quiescent(5000);
+
+    // counters and the log
+    for (int sub = 0; sub < SUBCH; sub++) begin
+      apb_read(sub == 0 ? `LH_REG_ECC_CE0 : `LH_REG_ECC_CE1, value);
+      if (value != 1) begin
+        errors++;
+        $display("ERROR subchannel %0d: ECC_CE %0d after the scrub, expected 1", sub, value);
+      end
+      apb_read(sub == 0 ? `LH_REG_ECC_UE0 : `LH_REG_ECC_UE1, value);
+      if (value != 0) begin
+        errors++;
+        $display("ERROR subchannel %0d: ECC_UE %0d after the scrub, expected 0", sub, value);
+      end
+    end
+    apb_read(`LH_REG_LOG_FIRST_INFO, first);
+    apb_read(`LH_REG_LOG_LATEST_INFO, latest);
+    apb_read(`LH_REG_LOG_FIRST_ROW, rows[0]);
+    apb_read(`LH_REG_LOG_LATEST_ROW, rows[1]);
+    if (SUBCH == 1) log_ok = first == expected[0] && latest == expected[0];
+    else
+      log_ok = (first == expected[0] && latest == expected[1]) ||
+          (first == expected[1] && latest == expected[0]);
+    if (!log_ok || rows[0] != 0 || rows[1] != 0) begin
+      errors++;
+      $display("ERROR log first %h row %0d, latest %h row %0d, expected %h and %h", first, rows[0],
+               latest, rows[1], expected[0], expected[SUBCH-1]);
+    end
+
+    // the corrected lines read clean, so no further event is counted
+    for (int sub = 0; sub < SUBCH; sub++)
+      queue(sub, line_burst(1'b0, 1, line_at(sub, 0, 0, 0, targets[sub]), 0));
+    wait_idle(5000);
+    for (int sub = 0; sub < SUBCH; sub++) begin
+      apb_read(sub == 0 ? `LH_REG_ECC_CE0 : `LH_REG_ECC_CE1, value);
+      if (value != 1) begin
+        errors++;
+        $display("ERROR subchannel %0d: ECC_CE %0d after reading the scrubbed line", sub, value);
+      end
+    end
+  endtask
+
   task automatic run_phy_err();
     set_backpressure(10, 90);
     for (int i = 0; i < 64; i++) queue(i % 4, make_burst(1'b1, 0, longint'(i) * 64, 1, 6, 1, 0));
@@ -1245,6 +1332,7 @@ module tb_lh_top;
       "ue": run_ue();
       "reset": run_reset();
       "phy_err": run_phy_err();
+      "scrub": run_scrub();
       "seq_bw": run_bandwidth_target(1'b1, "seq_bw", 90.0);
       // the requirements set no bandwidth target for the reduced build
       "rand_bw": run_bandwidth_target(1'b0, "rand_bw", REDUCED ? -1.0 : 65.0);
