@@ -38,10 +38,12 @@ lh_sched        2      insertion, queues, ordering, pickers, issue register
 lh_bank         2      bank, bank-group and rank timers, readiness vectors
 lh_ref          2      refresh credits, requests and urgency
 lh_phy          2      command output, write data delay, read tag pipe
-lh_ecc          2      RS(10,8) encoder and decoder
+lh_ecc          2      RS(10,8) encoder, erasure decoder, read address pipe
+lh_scrub        2      patrol scrub, one line outstanding
 lh_rh           2      Rowhammer tracker, one word per sub-bank
 lh_mit          2      mitigation queues and their row commands
 lh_csr_rh       1      tracker registers, fail-closed, telemetry, metering
+lh_csr_ras      1      marks, automatic marking, error log, scrub registers
 lh_ram_1r1w     many   RAM wrapper (behavioural, or ASAP7 register files)
 lh_clock_gate   many   latch-based clock gate with test enable
 lh_sync         1      two-flop synchronizer
@@ -136,8 +138,8 @@ holds it until cycle n+WL, which is why WL must be at least 4.
 ``lh_phy`` presents each read burst with its tag and a PHY error flag to
 ``lh_ecc``, which decodes it in two stages. A demand return goes to the ports
 on ``ret_*``. A merge return goes to the scheduler's merge buffer with its
-write queue index and uncorrectable flag. A scrub return will go to
-``lh_scrub``.
+write queue index and uncorrectable flag. A scrub return goes to ``lh_scrub``
+with its outcome.
 
 ``lh_ref`` gives the scheduler, per rank, a due request, an urgent flag (the
 postponement bound is reached), whether the next refresh is REFSB and its bank
@@ -295,10 +297,10 @@ incremented value per subchannel with the threshold.
 Patrol scrub (lh_scrub)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``lh_scrub`` is not built yet. One instance per subchannel sits in
-``lh_subch``. It holds the line index, an interval counter and one outstanding
-line: its decoded address, its state (idle, read requested, read issued, write
-pending) and a dirty bit.
+One ``lh_scrub`` per subchannel sits in ``lh_subch``. It holds the line index,
+an interval counter and one outstanding line: its decoded address, its state
+(idle, read requested, read issued, write pending), a dirty bit and the
+corrected data.
 
 The line index is split into a decoded address by fixed shifts of
 ``cfg_map_row_bits`` and ``cfg_map_two_ranks``, which the scrub also compares
@@ -322,8 +324,15 @@ and a port write inserted later issues after the write-back under ordering
 rule 3.
 
 The scheduler gives the scrub an insertion port of its own, with the ports
-below, named as seen from ``lh_sched``. ``lh_sched`` forms the read tag of a
-scrub read (kind scrub, slot and port zero).
+below, named as seen from ``lh_sched``. A scrub read enters the read queue
+through the same insertion mux as a port read, so it takes its write
+dependency and read ordering the same way, and a scrub write-back enters the
+write queue ahead of any read inserted in the same cycle. Queue entries carry a
+scrub bit, which keeps them out of the port occupancy counts. ``lh_sched`` forms
+the read tag of a scrub read (kind scrub, slot and port zero) when it issues.
+The write queue compares the write-back's address with every valid entry on its
+own comparators, so the drop decision does not lengthen the path from the port
+arbiter.
 
 =====================  =====  =====  ===============================================
 port                   dir    width  meaning
@@ -341,15 +350,23 @@ scrub_wr_ready         out    1      taken this cycle (inserted or dropped), onl
 =====================  =====  =====  ===============================================
 
 Scrub entries have class 0, no port and no port cap. A scrub write-back is a
-full-line write, so it takes no merge read. Neither valid depends on ready.
+full-line write, so it takes no merge read, and its data is written into the
+write data RAM from ``scrub_wr_data`` in the cycle after it is taken, as port
+data is. Neither valid depends on ready. A scrub read is taken only when the
+read queue has a free entry, and a write-back is taken when it is dropped or
+when the write queue has a free entry.
 
-Its other ports are ``clk``, ``rst_n``, ``run`` (the port enable of
-``lh_top``: ``CTRL.ENABLE``, init done and no apply pending), ``pause`` (from
-the power manager), ``cfg_scrub_enable``, ``cfg_scrub_interval``,
-``cfg_map_row_bits``, ``cfg_map_two_ranks``, ``cmd1`` and ``bank_row`` as
-``lh_ecc`` has them, the scrub return of ``lh_ecc`` (``scrub_valid``,
-``scrub_data``, ``scrub_outcome`` with the codes of the event type, 0 for
-clean) and ``pass_event``.
+Its other ports are ``clk``, ``rst_n``, ``run`` (``CTRL.ENABLE``, the
+subchannel's init done and no apply pending), ``pause`` (tied low in
+``lh_top`` until the power manager drives it), ``cfg_scrub_enable``,
+``cfg_scrub_interval``, ``cfg_map_row_bits``, ``cfg_map_two_ranks``, ``cmd1``
+and ``bank_row`` as ``lh_ecc`` has them, the scrub return of ``lh_ecc``
+(``scrub_valid``, ``scrub_data``, ``scrub_outcome`` with the codes of the event
+type, 0 for clean), ``pass_event`` and ``idle`` (no line outstanding).
+``idle`` is part of the subchannel's ``idle``, so an apply waits until the
+outstanding scrub line has completed. Without it a timing apply could change
+RL under a scrub read in flight, because a scrub read has no port to hold the
+block busy.
 
 Clock gating and reset
 ----------------------
@@ -407,8 +424,7 @@ ecc_ce_event, ecc_ue_event     in     SUB    one-cycle pulses per event
 phy_err_event                  in     SUB    one-cycle pulse per PHY read error
 ecc_event_valid                in     SUB    an ECC event record
 ecc_event                      in     -      39 bits per subchannel
-scrub_pass_event               in     SUB    a scrub pass completed (tied low
-                                             until ``lh_scrub`` is built)
+scrub_pass_event               in     SUB    a scrub pass completed
 mark_valid                     out    -      VALID of each mark, SUB x RANKS,
                                              subchannel major
 mark_device                    out    -      DEVICE of each mark, 4 bits each
@@ -561,8 +577,9 @@ m_phy_rdata_valid        in     1
 m_phy_rdata              in     640
 m_phy_init_done          in     1
 init_done                out    1           registered init done
-idle                     out    1           both queues, the merge path and every
-                                            written burst up to the PHY are empty
+idle                     out    1           both queues, the merge path, the scrub
+                                            and every written burst up to the PHY
+                                            are empty
 ecc_ce_event             out    1
 ecc_ue_event             out    1
 phy_err_event            out    1
@@ -570,6 +587,12 @@ ecc_mark_valid           in     RANKS       marks of this subchannel
 ecc_mark_device          in     RANKS x 4
 ecc_event_valid          out    1           ECC event record
 ecc_event                out    39
+scrub_run                in     1           the scrub may request lines
+scrub_pause              in     1           power-down or self-refresh (tied low)
+cfg_scrub_enable         in     1
+cfg_scrub_interval       in     24
+cfg_map_two_ranks        in     1           active map
+scrub_pass_event         out    1           a scrub pass completed
 =======================  =====  ==========  ========================================
 
 The command words on ``m_phy_cmd0`` and ``m_phy_cmd1`` come straight from the
@@ -657,6 +680,9 @@ merge_valid            out    1      merge read returns, two cycles
 merge_slot             out    5      write queue index
 merge_data             out    512    corrected line
 merge_err              out    1      uncorrectable
+scrub_valid            out    1      scrub read returns, two cycles
+scrub_data             out    512    corrected line
+scrub_outcome          out    2      event type, 0 clean, 3 for a PHY read error
 ce_event, ue_event     out    1      one pulse per corrected (not erasure-corrected)
                                      or uncorrectable read
 event_valid            out    1      ECC event record, with the return
@@ -907,12 +933,11 @@ many refreshes in normal mode and twice as many in fine-granularity mode.
 Units not yet built
 -------------------
 
-Erasure decoding, device marking, the error log and its registers
-(``lh_csr_ras``, ``lh_ecc_addr``), the patrol scrub (``lh_scrub``) and the
-power manager (``lh_pm``) are not built yet. The ECC and reliability section
-above describes their planned design, and ``lh_ecc`` still decodes without
-erasure. The rules below are fixed already, because the units that are built
-must leave room for them.
+The power manager (``lh_pm``) is not built yet. Until it is, the scrub's
+``pause`` input is tied low, so the scrub does not pause in power-down or
+self-refresh, and no power-down or self-refresh command is issued. The rules
+below are fixed already, because the units that are built must leave room for
+it.
 
 * Every clock-gate enable includes the active reset (see above).
 * The row picker takes power-down and self-refresh commands as further

@@ -87,8 +87,9 @@ the known-issues list.
        scrub write) never wakes the read that waits on it.
      - hang
      - A dropped write releases its dependents and urgency as its CAS would.
-     - ordering model (``make model``), ``top_merge_ue``, ``subch_ue``; the
-       scrub case waits for patrol scrub
+     - ordering model (``make model``), ``top_merge_ue``, ``subch_ue``; a
+       scrub write-back is dropped before it enters the write queue, so no
+       read can wait on it (``subch_scrub``)
    * - 10
      - After a reset in mid-traffic during tRFC or self-refresh, an AR in the
        first cycle after reset issues an ACT inside tRFC or to a DRAM in

@@ -20,6 +20,7 @@ reset.
                     lh_ecc encode ─────────────────▲
  s_apb ─► lh_csr (shadow and apply, lock, counters, irq)
           lh_csr_rh (tracker group, fail-closed, telemetry, metering)
+          lh_csr_ras (marks, error log, scrub) ──► lh_ecc, lh_scrub per subchannel
 ```
 ## Features
 
@@ -38,8 +39,15 @@ reset.
 - Every DRAM timing constraint as a programmable counter in controller cycles.
 - All-bank and same-bank refresh, normal and fine-granularity modes,
   postponement and pull-in to programmed bounds, temperature rate input.
-- RS(10,8) ECC over GF(2^8), eight codewords per burst, correcting one symbol
-  per codeword, with a cross-codeword device check.
+- RS(10,8) chipkill ECC over GF(2^8), eight codewords per burst, correcting one
+  symbol per codeword, with a cross-codeword device check. A device marked
+  failed, by software or automatically after a programmed number of corrected
+  bursts on it, is decoded as an erasure, and an erasure with one more wrong
+  symbol is reported uncorrectable. An error log keeps the first and the
+  latest ECC event with its DRAM location.
+- Patrol scrub per subchannel at the lowest read priority, which writes
+  corrected lines back and drops a write-back that a port write to the line
+  overtakes.
 - PHY read error recovery: reads in flight complete as uncorrectable, and no
   late return is taken for a later read's data.
 - Per-sub-bank Rowhammer tracking (256 sub-banks per subchannel): a 24-entry
@@ -55,10 +63,9 @@ reset.
 - APB4 registers with shadow and apply, a lock bit, event counters, tracker
   telemetry and an interrupt, described for software by `sw/lh_regs.h`.
 
-Not built yet: patrol scrub, erasure decoding, device marking and the error
-log (specified in the interface specification's Reliability section, whose
-registers answer PSLVERR for now), power-down, self-refresh and clock gating.
-They are listed under known issues.
+Not built yet: power-down, self-refresh and clock gating. The scrub's pause
+input is tied low until the power manager drives it. They are listed under
+known issues.
 
 ## Documents
 
@@ -138,10 +145,19 @@ reason, and CI reports them as skipped. At the time of writing:
 
 Other known weaknesses and gaps:
 
-- Features not built: patrol scrub and the scrub ordering rule, erasure
-  decoding, device marking and the error log (the interface specification's
-  Reliability section and registers), power-down, self-refresh and clock
-  gating (`cg_test_en` is not used yet).
+- Features not built: power-down, self-refresh and clock gating (`cg_test_en`
+  is not used yet). The patrol scrub's pause input is tied low, so the scrub
+  does not pause yet.
+- Device marking, automatic marking, the erasure-corrected counters and the
+  error log are checked by the unit tests of `lh_ecc` and by the assertions of
+  `lh_csr_ras`, but the register test drives no ECC event record, and no
+  top-level test yet fails a device in mid-traffic, marks one, or reads the
+  log after uncorrectable or erasure-corrected events. The scrub is tested on
+  the first 64 and 128 lines of a pass only (`make test-subch_scrub`, `make
+  test-top_scrub`): a full pass, `IRQ_STATUS.SCRUB_PASS`, the restart after a
+  map apply and the scrub under a partial write are not run, and no test
+  forces a port write into the window between a scrub read and its
+  write-back.
 - The tracker's reset configuration (T 2048, L 512) spills uniform random
   benign traffic into HEAVY over a full 32 ms window by reasoning (about 12,800
   ACTs reach L, and a sub-bank can see about 26,800 in a window at the random
