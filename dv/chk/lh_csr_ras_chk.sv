@@ -83,16 +83,14 @@ module lh_csr_ras_chk (
   for (genvar s = 0; s < Subch; s++) begin : g_sub
     for (genvar r = 0; r < Ranks; r++) begin : g_rank
       localparam int Index = s * Ranks + r;
-      logic in_force;
-      assign in_force = mark_valid[Index] && mark_device[4*Index+:4] <= 4'd9;
-
       a_mark_write :
       assert property (@(posedge clk) disable iff (!rst_n)
                        mark_write[s] |=> mark_valid[Index] == $past(apb_wdata[8*r]) &&
                        mark_device[4*Index+:4] == $past(apb_wdata[8*r+4+:4]));
       a_mark_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       !mark_write[s] && (in_force || threshold_reg == '0) |=>
+                       !mark_write[s] && (mark_valid[Index] && mark_device[4*Index+:4] <= 4'd9 ||
+                                          threshold_reg == '0) |=>
                        $stable({mark_valid[Index], mark_device[4*Index+:4]}));
       a_mark_auto_valid :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -123,6 +123,17 @@ module tb_lh_csr;
   logic mirror_pending_timing = 1'b0;
   logic mirror_lock = 1'b0;
   logic log_overflow = 1'b0;
+  logic [Sub-1:0] ecc_event_valid;
+  logic [Sub*`LH_EV_W-1:0] ecc_event;
+  int ras_count[2][2][10];
+  int mark_cfg_threshold = 0;
+  int log_count = 0;
+  logic [31:0] log_first_info = '0;
+  logic [31:0] log_latest_info = '0;
+  logic [15:0] log_first_row = '0;
+  logic [15:0] log_latest_row = '0;
+  int log_events = 0;
+  int auto_marks = 0;
 
   longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
   int errors = 0;
@@ -203,8 +214,8 @@ module tb_lh_csr;
     .cfg_qos_map(cfg_qos_map),
     .cfg_throttle_interval(cfg_throttle_interval),
     .cfg_throttle_force(cfg_throttle_force),
-    .ecc_event_valid('0),
-    .ecc_event('0),
+    .ecc_event_valid(ecc_event_valid),
+    .ecc_event(ecc_event),
     .scrub_pass_event('0),
     .mark_valid(mark_valid),
     .mark_device(mark_device),
@@ -346,7 +357,14 @@ module tb_lh_csr;
 
   function automatic logic [31:0] read_expected(int addr);
     case (reg_kind[addr])
-      "ro": return addr == off("STATUS") ? status_expected() : reg_reset[addr];
+      "ro": begin
+        if (addr == off("STATUS")) return status_expected();
+        if (addr == off("LOG_FIRST_INFO")) return log_first_info;
+        if (addr == off("LOG_FIRST_ROW")) return {16'd0, log_first_row};
+        if (addr == off("LOG_LATEST_INFO")) return log_latest_info;
+        if (addr == off("LOG_LATEST_ROW")) return {16'd0, log_latest_row};
+        return reg_reset[addr];
+      end
       "wo": return '0;
       "w1c": return addr == off("IRQ_STATUS") ? irq_status : {31'd0, log_overflow};
       "rc": return counter[addr];
@@ -513,13 +531,19 @@ module tb_lh_csr;
         active[addr] = mirror[addr];
       end
       "lrw": begin
-        if (!mirror_lock) mirror[addr] = data & reg_mask[addr];
+        if (!mirror_lock) begin
+          mirror[addr] = data & reg_mask[addr];
+          if (addr == off("MARK_CFG")) begin
+            clear_ras_counts();
+            mark_cfg_threshold = int'(data[7:0]);
+          end
+        end
         active[addr] = mirror[addr];
       end
       "map", "timing": mirror[addr] = data & reg_mask[addr];
       "w1c": begin
         if (addr == off("IRQ_STATUS")) irq_status &= ~data;
-        else if (data[0]) log_overflow = 1'b0;
+        else if (data[0]) clear_log();
       end
       "rc": counter[addr] = '0;
       "lock": if (data[0]) mirror_lock = 1'b1;
@@ -549,8 +573,26 @@ module tb_lh_csr;
     mirror_pending_map = 1'b0;
     mirror_pending_timing = 1'b0;
     mirror_lock = 1'b0;
-    log_overflow = 1'b0;
+    ecc_event_valid = '0;
+    ecc_event = '0;
+    clear_log();
+    clear_ras_counts();
+    mark_cfg_threshold = 0;
   endtask
+
+  function automatic void clear_log();
+    log_overflow = 1'b0;
+    log_count = 0;
+    log_first_info = '0;
+    log_latest_info = '0;
+    log_first_row = '0;
+    log_latest_row = '0;
+  endfunction
+
+  function automatic void clear_ras_counts();
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++) for (int d = 0; d < 10; d++) ras_count[s][r][d] = 0;
+  endfunction
 
   // phases
 
@@ -624,6 +666,119 @@ module tb_lh_csr;
     write_mirrored(off("CTRL"), field("LH_CTRL_ENABLE"));
     settle();
     check_reg(off("STATUS"), status_expected(), "status ready");
+  endtask
+
+  // ecc event records: erasure counts, automatic marking and the error log
+  task automatic drive_record(int s, int kind, int rank, int device);
+    logic [`LH_EV_W-1:0] record;
+    logic [31:0] info;
+    logic [15:0] row;
+    int bg;
+    int bank;
+    int col;
+    int source;
+    string mark_name;
+    logic [31:0] mark;
+    int count;
+
+    bg = int'(rand_below(Reduced != 0 ? 2 : 8));
+    bank = int'(rand_below(4));
+    col = int'(rand_below(128));
+    source = int'(rand_below(3));
+    row = 16'(rand64());
+    record = '0;
+    record[`LH_EV_TYPE+:2] = 2'(kind);
+    record[`LH_EV_SOURCE+:2] = 2'(source);
+    record[`LH_EV_DEVICE+:4] = 4'(device);
+    record[`LH_EV_ADDR+`LH_A_COL+:`LH_COL_W] = `LH_COL_W'(col);
+    record[`LH_EV_ADDR+`LH_A_ROW+:`LH_ROW_W] = row;
+    record[`LH_EV_ADDR+`LH_A_BANK+:2] = 2'(bank);
+    record[`LH_EV_ADDR+`LH_A_BG+:3] = 3'(bg);
+    record[`LH_EV_ADDR+`LH_A_RANK] = 1'(rank);
+    ecc_event_valid[s] = 1'b1;
+    ecc_event[s*`LH_EV_W+:`LH_EV_W] = record;
+
+    // erasure counts and automatic marks
+    mark_name = s == 0 ? "MARK0" : "MARK1";
+    mark = mirror[off(mark_name)];
+    if (kind == 2) begin
+      counter[off(s == 0 ? "ECC_EC0" : "ECC_EC1")]++;
+      irq_status |= field("LH_IRQ_ECC_EC");
+    end
+    if (kind == 1) begin
+      count = ras_count[s][rank][device];
+      if (count != 255) ras_count[s][rank][device] = count + 1;
+      if (mark_cfg_threshold != 0 && count + 1 == mark_cfg_threshold && count != 255 &&
+          !(mark[8*rank] && mark[8*rank+4+:4] <= 4'd9)) begin
+        mark[8*rank+:8] = 8'(1 | (device << 4));
+        mirror[off(mark_name)] = mark;
+        active[off(mark_name)] = mark;
+        irq_status |= field("LH_IRQ_MARK_AUTO");
+        auto_marks++;
+      end
+    end
+
+    // first and latest record, subchannels in order
+    info = 32'(kind) | (32'(source) << 2) | (32'(s) << 4) | (32'(rank) << 5) | (32'(device) << 8) |
+        (32'(bg) << 12) | (32'(bank) << 16) | (32'(col) << 24);
+    if (log_count == 0) begin
+      log_first_info = info;
+      log_first_row = row;
+    end
+    if (log_count == 2) begin
+      if (!log_overflow) irq_status |= field("LH_IRQ_LOG_OVERFLOW");
+      log_overflow = 1'b1;
+    end else begin
+      log_count++;
+    end
+    log_latest_info = info;
+    log_latest_row = row;
+    log_events++;
+  endtask
+
+  task automatic test_ras_events();
+    int threshold;
+    int cycles_on;
+    int devices[2];
+    write_mirrored(off("MARK0"), '0);
+    write_mirrored(off("MARK1"), '0);
+    for (int round = 0; round < 6; round++) begin
+      threshold = round == 0 ? 0 : int'(rand_range(1, 4));
+      devices = '{int'(rand_below(10)), int'(rand_below(10))};
+      write_mirrored(off("MARK_CFG"), 32'(threshold));
+      if (rand_below(2) != 0) write_mirrored(off("LOG_STATUS"), 32'd1);
+      if (round == 3) begin
+        write_mirrored(off("MARK0"), '0);
+        write_mirrored(off("MARK1"), '0);
+      end
+      cycles_on = int'(rand_range(20, 60));
+      for (int n = 0; n < cycles_on; n++) begin
+        @(negedge clk);
+        ecc_event_valid = '0;
+        ecc_event = '0;
+        for (int s = 0; s < Sub; s++) begin
+          if (rand_below(2) == 0) begin
+            int kind = int'(rand_range(1, 3));
+            int rank = Reduced != 0 ? 0 : int'(rand_below(2));
+            int device = kind == 3 ? (rand_below(2) != 0 ? 15 : int'(rand_below(10))) :
+                devices[rand_below(2)];
+            drive_record(s, kind, rank, device);
+          end
+        end
+      end
+      @(negedge clk);
+      ecc_event_valid = '0;
+      ecc_event = '0;
+      settle();
+      check_active($sformatf("after record round %0d", round));
+      check_all_regs($sformatf("after record round %0d", round));
+      foreach (counter[addr]) if (rand_below(2) != 0) write_mirrored(addr, 32'(rand64()));
+      write_mirrored(off("IRQ_STATUS"), 32'(rand64()));
+      settle();
+      check_reg(off("IRQ_STATUS"), irq_status, "after record w1c");
+    end
+    $display("%0d event records, %0d automatic marks", log_events, auto_marks);
+    if (auto_marks == 0) fail("no automatic mark was made");
   endtask
 
   // random event pulses, then counters and interrupt status
@@ -1011,6 +1166,7 @@ module tb_lh_csr;
     test_strobes();
     test_ctrl_status();
     test_events();
+    test_ras_events();
     test_apply();
     test_timing_bounds();
     test_random();

@@ -149,9 +149,8 @@ Other known weaknesses and gaps:
   is not used yet). The patrol scrub's pause input is tied low, so the scrub
   does not pause yet.
 - Device marking, automatic marking, the erasure-corrected counters and the
-  error log are checked by the unit tests of `lh_ecc` and by the assertions of
-  `lh_csr_ras`, but the register test drives no ECC event record, and no
-  top-level test yet fails a device in mid-traffic, marks one, or reads the
+  error log are checked by the unit tests of `lh_ecc` and `lh_csr` (random event
+  records against a model of the registers), but no top-level test yet fails a device in mid-traffic, marks one, or reads the
   log after uncorrectable or erasure-corrected events. The scrub is tested on
   the first 64 and 128 lines of a pass only (`make test-subch_scrub`, `make
   test-top_scrub`): a full pass, `IRQ_STATUS.SCRUB_PASS`, the restart after a
