@@ -149,14 +149,19 @@ Other known weaknesses and gaps:
   is not used yet). The patrol scrub's pause input is tied low, so the scrub
   does not pause yet.
 - Device marking, automatic marking, the erasure-corrected counters and the
-  error log are checked by the unit tests of `lh_ecc` and `lh_csr` (random event
-  records against a model of the registers), but no top-level test yet fails a device in mid-traffic, marks one, or reads the
-  log after uncorrectable or erasure-corrected events. The scrub is tested on
-  the first 64 and 128 lines of a pass only (`make test-subch_scrub`, `make
-  test-top_scrub`): a full pass, `IRQ_STATUS.SCRUB_PASS`, the restart after a
-  map apply and the scrub under a partial write are not run, and no test
-  forces a port write into the window between a scrub read and its
-  write-back.
+  error log are checked by the unit tests of `lh_ecc` and `lh_csr` (random
+  event records against a model of the registers). No top-level test yet
+  fails a device in mid-traffic, marks one, or reads the log after
+  uncorrectable or erasure-corrected events.
+- No top-level test has been run with erasure decoding, the error log and the
+  scrub in place. The top-level `scrub` mode (`make test-top_scrub`, 128 lines
+  per subchannel) is written but has not been run. The scrub is run only by
+  `make test-subch_scrub` on the first 64 lines of a pass: a full pass,
+  `IRQ_STATUS.SCRUB_PASS`, the restart after a map apply and the scrub under
+  a partial write are not run. No test forces a port write into the queue
+  between a scrub read's return and its write-back, so the scheduler's drop
+  at insertion is not exercised: a copy of the RTL with that drop removed
+  passes `subch_scrub`.
 - The tracker's reset configuration (T 2048, L 512) spills uniform random
   benign traffic into HEAVY over a full 32 ms window by reasoning (about 12,800
   ACTs reach L, and a sub-bank can see about 26,800 in a window at the random
