@@ -1341,6 +1341,7 @@ module tb_lh_subch;
     logic [`LH_BURST_W-1:0] mask;
     int writes;
     int waited;
+    int dropped;
 
     for (int col = 0; col < ScrubLines; col++) void'(line_of(make_addr(0, 0, 0, 0, col)));
     flipped = line_of(make_addr(0, 0, 0, 0, 5));
@@ -1354,7 +1355,9 @@ module tb_lh_subch;
     scrub_on = 1'b1;
     writes = 0;
     waited = 0;
+    dropped = 0;
     while (dut.u_scrub.index_reg < ScrubLines) begin
+      if (dut.u_sched.scrub_wr_ready && dut.u_sched.scrub_wr_drop) dropped++;
       if (dut.u_scrub.index_reg >= 26 && dut.u_scrub.index_reg <= 34 && waited % 3 == 0) begin
         void'(add_write(writes % PORTS, hot, 0, 1'b0, random_line(), '1));
         writes++;
@@ -1382,8 +1385,9 @@ module tb_lh_subch;
     void'(add_read(0, hot, 0));
     void'(add_read(1, make_addr(0, 0, 0, 0, 5), 0));
     drain("scrub reads");
-    $display("scrub: %0d scrub events, %0d port writes to the line under the scrub, %0d cycles",
-             scrub_events, writes, waited);
+    $display("scrub: %0d scrub events, %0d port writes to the line under the scrub,", scrub_events,
+             writes);
+    $display("scrub: %0d write-backs dropped by the scheduler, %0d cycles", dropped, waited);
   endtask
 
   task automatic mode_phy_err();
