@@ -15,8 +15,8 @@ module lh_csr_chk (
     input logic                      quiescent,
     input logic                      apply_pending,
     input logic                      irq,
-    input logic [              11:0] irq_status_reg,
-    input logic [              11:0] irq_mask_reg,
+    input logic [              15:0] irq_status_reg,
+    input logic [              15:0] irq_mask_reg,
     input logic                      reg_mapped,
     input logic                      reg_lockable,
     input logic                      lock_reg,
@@ -85,7 +85,7 @@ module lh_csr_chk (
   logic [193:0] timing_active;
   logic [117:0] map_active;
   logic [117:0] map_shadow;
-  logic [ 86:0] t8_active;
+  logic [ 87:0] t8_active;
 
   // start after the first reset, and look back only across cycles out of reset
   always_ff @(posedge clk) begin
@@ -154,7 +154,7 @@ module lh_csr_chk (
   // timing apply rule on the active values
   assign ref_bound = cfg_ref_fgr ? 4'd8 : 4'd4;
   always_comb begin
-    active_timing_valid = cfg_lat_rl >= 6'd2 && cfg_lat_wl >= 6'd4;
+    active_timing_valid = cfg_lat_rl >= 6'd2 && cfg_lat_wl >= 6'd4 && cfg_lat_wl <= 6'd16;
     active_timing_valid &= cfg_t_rfc1 != 0 && cfg_t_rfcsb != 0;
     active_timing_valid &= cfg_t_refi >= 16'd64 && cfg_t_refi2 >= 16'd64;
     active_timing_valid &= cfg_ref_postpone != 0 && cfg_ref_postpone <= ref_bound;

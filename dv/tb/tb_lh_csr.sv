@@ -7,7 +7,7 @@ module tb_lh_csr;
   import "DPI-C" function string lh_csr_reg_kind(input int index);
   import "DPI-C" function int lh_csr_reg_offset(input int index);
   import "DPI-C" function int lh_csr_reg_reset(input int index, input int reduced);
-  import "DPI-C" function int lh_csr_reg_mask(input int index);
+  import "DPI-C" function int lh_csr_reg_mask(input int index, input int reduced);
   import "DPI-C" function int lh_csr_field(input string name);
   import "DPI-C" function int lh_csr_pack_lat(input int rl, input int wl);
   import "DPI-C" function int lh_csr_pack_ref_ctrl(
@@ -99,6 +99,10 @@ module tb_lh_csr;
   logic [31:0] cfg_qos_map;
   logic [15:0] cfg_throttle_interval;
   logic [3:0] cfg_throttle_force;
+  logic [Sub*`LH_RANKS-1:0] mark_valid;
+  logic [4*Sub*`LH_RANKS-1:0] mark_device;
+  logic cfg_scrub_enable;
+  logic [23:0] cfg_scrub_interval;
 
   // register table from the c side, keyed by name and by offset
   int reg_off[string];
@@ -118,6 +122,18 @@ module tb_lh_csr;
   logic mirror_pending_map = 1'b0;
   logic mirror_pending_timing = 1'b0;
   logic mirror_lock = 1'b0;
+  logic log_overflow = 1'b0;
+  logic [Sub-1:0] ecc_event_valid;
+  logic [Sub*`LH_EV_W-1:0] ecc_event;
+  int ras_count[2][2][10];
+  int mark_cfg_threshold = 0;
+  int log_count = 0;
+  logic [31:0] log_first_info = '0;
+  logic [31:0] log_latest_info = '0;
+  logic [15:0] log_first_row = '0;
+  logic [15:0] log_latest_row = '0;
+  int log_events = 0;
+  int auto_marks = 0;
 
   longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
   int errors = 0;
@@ -197,7 +213,14 @@ module tb_lh_csr;
     .cfg_page_idle_close(cfg_page_idle_close),
     .cfg_qos_map(cfg_qos_map),
     .cfg_throttle_interval(cfg_throttle_interval),
-    .cfg_throttle_force(cfg_throttle_force)
+    .cfg_throttle_force(cfg_throttle_force),
+    .ecc_event_valid(ecc_event_valid),
+    .ecc_event(ecc_event),
+    .scrub_pass_event('0),
+    .mark_valid(mark_valid),
+    .mark_device(mark_device),
+    .cfg_scrub_enable(cfg_scrub_enable),
+    .cfg_scrub_interval(cfg_scrub_interval)
   );
 
   always @(posedge clk) begin
@@ -334,13 +357,25 @@ module tb_lh_csr;
 
   function automatic logic [31:0] read_expected(int addr);
     case (reg_kind[addr])
-      "ro": return addr == off("STATUS") ? status_expected() : reg_reset[addr];
+      "ro": begin
+        if (addr == off("STATUS")) return status_expected();
+        if (addr == off("LOG_FIRST_INFO")) return log_first_info;
+        if (addr == off("LOG_FIRST_ROW")) return {16'd0, log_first_row};
+        if (addr == off("LOG_LATEST_INFO")) return log_latest_info;
+        if (addr == off("LOG_LATEST_ROW")) return {16'd0, log_latest_row};
+        return reg_reset[addr];
+      end
       "wo": return '0;
-      "w1c": return irq_status;
+      "w1c": return addr == off("IRQ_STATUS") ? irq_status : {31'd0, log_overflow};
       "rc": return counter[addr];
       "lock": return {31'd0, mirror_lock};
       default: return mirror[addr];
     endcase
+  endfunction
+
+  function automatic logic writable(int addr);
+    string kind = reg_kind[addr];
+    return kind == "rw" || kind == "lrw" || kind == "map" || kind == "timing";
   endfunction
 
   function automatic logic timing_valid();
@@ -355,7 +390,7 @@ module tb_lh_csr;
     if ((mirror[off("T_REFI")] & 32'hffff) < 64) return 1'b0;
     if ((mirror[off("T_REFI2")] & 32'hffff) < 64) return 1'b0;
     if (lat[5:0] < 2) return 1'b0;
-    if (lat[13:8] < 4) return 1'b0;
+    if (lat[13:8] < 4 || lat[13:8] > 16) return 1'b0;
     if (ref_ctrl[7:4] < 1 || ref_ctrl[7:4] > limit) return 1'b0;
     if (ref_ctrl[11:8] < 1 || ref_ctrl[11:8] > limit) return 1'b0;
     if (fgr && sb_en && (mirror[off("T_REFI2")] & 32'hffff) < 4 * (mirror[off("T_RFCSB")] & 32'h3ff))
@@ -389,6 +424,9 @@ module tb_lh_csr;
   always @(check_requests) if (check_requests != check_answers) begin
     string bad;
     logic [111:0] xor_expected;
+    logic [63:0] marks;
+    logic [31:0] mark;
+    int rank;
     bad = "";
     xor_expected = {act("MAP_XOR3")[15:0], act("MAP_XOR2"), act("MAP_XOR1"), act("MAP_XOR0")};
     if (cfg_map_row_bits !== act("MAP_CFG")[4:0]) bad = {bad, " map_row_bits"};
@@ -431,6 +469,15 @@ module tb_lh_csr;
     if (cfg_qos_map !== act("QOS_MAP")) bad = {bad, " qos_map"};
     if (cfg_throttle_interval !== act("THROTTLE")[15:0]) bad = {bad, " throttle_interval"};
     if (cfg_throttle_force !== act("THROTTLE")[19:16]) bad = {bad, " throttle_force"};
+    marks = {act("MARK1"), act("MARK0")};
+    for (int m = 0; m < Sub * `LH_RANKS; m++) begin
+      mark = marks[32*(m/`LH_RANKS)+:32];
+      rank = m % `LH_RANKS;
+      if (mark_valid[m] !== mark[8*rank] || mark_device[4*m+:4] !== mark[8*rank+4+:4])
+        bad = {bad, $sformatf(" mark%0d", m)};
+    end
+    if (cfg_scrub_enable !== act("SCRUB_CTRL")[0]) bad = {bad, " scrub_enable"};
+    if (cfg_scrub_interval !== act("SCRUB_INTERVAL")[23:0]) bad = {bad, " scrub_interval"};
     if (ctrl_enable !== mirror[off("CTRL")][0]) bad = {bad, " ctrl_enable"};
     if (check_pending_known && apply_pending !== (mirror_pending_map || mirror_pending_timing))
       bad = {bad, " apply_pending"};
@@ -483,8 +530,21 @@ module tb_lh_csr;
         mirror[addr] = data & reg_mask[addr];
         active[addr] = mirror[addr];
       end
+      "lrw": begin
+        if (!mirror_lock) begin
+          mirror[addr] = data & reg_mask[addr];
+          if (addr == off("MARK_CFG")) begin
+            clear_ras_counts();
+            mark_cfg_threshold = int'(data[7:0]);
+          end
+        end
+        active[addr] = mirror[addr];
+      end
       "map", "timing": mirror[addr] = data & reg_mask[addr];
-      "w1c": irq_status &= ~data;
+      "w1c": begin
+        if (addr == off("IRQ_STATUS")) irq_status &= ~data;
+        else if (data[0]) clear_log();
+      end
       "rc": counter[addr] = '0;
       "lock": if (data[0]) mirror_lock = 1'b1;
       default: ;
@@ -513,7 +573,26 @@ module tb_lh_csr;
     mirror_pending_map = 1'b0;
     mirror_pending_timing = 1'b0;
     mirror_lock = 1'b0;
+    ecc_event_valid = '0;
+    ecc_event = '0;
+    clear_log();
+    clear_ras_counts();
+    mark_cfg_threshold = 0;
   endtask
+
+  function automatic void clear_log();
+    log_overflow = 1'b0;
+    log_count = 0;
+    log_first_info = '0;
+    log_latest_info = '0;
+    log_first_row = '0;
+    log_latest_row = '0;
+  endfunction
+
+  function automatic void clear_ras_counts();
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++) for (int d = 0; d < 10; d++) ras_count[s][r][d] = 0;
+  endfunction
 
   // phases
 
@@ -526,7 +605,7 @@ module tb_lh_csr;
     logic [31:0] value;
     logic [31:0] patterns[5];
     foreach (reg_name[addr]) begin
-      if (reg_kind[addr] != "rw" && reg_kind[addr] != "map" && reg_kind[addr] != "timing") continue;
+      if (!writable(addr)) continue;
       if (addr == off("CTRL")) continue;
       patterns = '{32'hffff_ffff, 32'h0, 32'h5555_aaaa, 32'haaaa_5555, 32'(rand64())};
       foreach (patterns[i]) begin
@@ -564,7 +643,7 @@ module tb_lh_csr;
   task automatic test_strobes();
     logic [3:0] strb;
     foreach (reg_name[addr]) begin
-      if (reg_kind[addr] != "rw" && reg_kind[addr] != "map" && reg_kind[addr] != "timing") continue;
+      if (!writable(addr)) continue;
       strb = 4'(rand_below(15));
       write_reg(addr, ~mirror[addr], 1'b0, strb);
     end
@@ -587,6 +666,119 @@ module tb_lh_csr;
     write_mirrored(off("CTRL"), field("LH_CTRL_ENABLE"));
     settle();
     check_reg(off("STATUS"), status_expected(), "status ready");
+  endtask
+
+  // ecc event records: erasure counts, automatic marking and the error log
+  task automatic drive_record(int s, int kind, int rank, int device);
+    logic [`LH_EV_W-1:0] record;
+    logic [31:0] info;
+    logic [15:0] row;
+    int bg;
+    int bank;
+    int col;
+    int source;
+    string mark_name;
+    logic [31:0] mark;
+    int count;
+
+    bg = int'(rand_below(Reduced != 0 ? 2 : 8));
+    bank = int'(rand_below(4));
+    col = int'(rand_below(128));
+    source = int'(rand_below(3));
+    row = 16'(rand64());
+    record = '0;
+    record[`LH_EV_TYPE+:2] = 2'(kind);
+    record[`LH_EV_SOURCE+:2] = 2'(source);
+    record[`LH_EV_DEVICE+:4] = 4'(device);
+    record[`LH_EV_ADDR+`LH_A_COL+:`LH_COL_W] = `LH_COL_W'(col);
+    record[`LH_EV_ADDR+`LH_A_ROW+:`LH_ROW_W] = row;
+    record[`LH_EV_ADDR+`LH_A_BANK+:2] = 2'(bank);
+    record[`LH_EV_ADDR+`LH_A_BG+:3] = 3'(bg);
+    record[`LH_EV_ADDR+`LH_A_RANK] = 1'(rank);
+    ecc_event_valid[s] = 1'b1;
+    ecc_event[s*`LH_EV_W+:`LH_EV_W] = record;
+
+    // erasure counts and automatic marks
+    mark_name = s == 0 ? "MARK0" : "MARK1";
+    mark = mirror[off(mark_name)];
+    if (kind == 2) begin
+      counter[off(s == 0 ? "ECC_EC0" : "ECC_EC1")]++;
+      irq_status |= field("LH_IRQ_ECC_EC");
+    end
+    if (kind == 1) begin
+      count = ras_count[s][rank][device];
+      if (count != 255) ras_count[s][rank][device] = count + 1;
+      if (mark_cfg_threshold != 0 && count + 1 == mark_cfg_threshold && count != 255 &&
+          !(mark[8*rank] && mark[8*rank+4+:4] <= 4'd9)) begin
+        mark[8*rank+:8] = 8'(1 | (device << 4));
+        mirror[off(mark_name)] = mark;
+        active[off(mark_name)] = mark;
+        irq_status |= field("LH_IRQ_MARK_AUTO");
+        auto_marks++;
+      end
+    end
+
+    // first and latest record, subchannels in order
+    info = 32'(kind) | (32'(source) << 2) | (32'(s) << 4) | (32'(rank) << 5) | (32'(device) << 8) |
+        (32'(bg) << 12) | (32'(bank) << 16) | (32'(col) << 24);
+    if (log_count == 0) begin
+      log_first_info = info;
+      log_first_row = row;
+    end
+    if (log_count == 2) begin
+      if (!log_overflow) irq_status |= field("LH_IRQ_LOG_OVERFLOW");
+      log_overflow = 1'b1;
+    end else begin
+      log_count++;
+    end
+    log_latest_info = info;
+    log_latest_row = row;
+    log_events++;
+  endtask
+
+  task automatic test_ras_events();
+    int threshold;
+    int cycles_on;
+    int devices[2];
+    write_mirrored(off("MARK0"), '0);
+    write_mirrored(off("MARK1"), '0);
+    for (int round = 0; round < 6; round++) begin
+      threshold = round == 0 ? 0 : int'(rand_range(1, 4));
+      devices = '{int'(rand_below(10)), int'(rand_below(10))};
+      write_mirrored(off("MARK_CFG"), 32'(threshold));
+      if (rand_below(2) != 0) write_mirrored(off("LOG_STATUS"), 32'd1);
+      if (round == 3) begin
+        write_mirrored(off("MARK0"), '0);
+        write_mirrored(off("MARK1"), '0);
+      end
+      cycles_on = int'(rand_range(20, 60));
+      for (int n = 0; n < cycles_on; n++) begin
+        @(negedge clk);
+        ecc_event_valid = '0;
+        ecc_event = '0;
+        for (int s = 0; s < Sub; s++) begin
+          if (rand_below(2) == 0) begin
+            int kind = int'(rand_range(1, 3));
+            int rank = Reduced != 0 ? 0 : int'(rand_below(2));
+            int device = kind == 3 ? (rand_below(2) != 0 ? 15 : int'(rand_below(10))) :
+                devices[rand_below(2)];
+            drive_record(s, kind, rank, device);
+          end
+        end
+      end
+      @(negedge clk);
+      ecc_event_valid = '0;
+      ecc_event = '0;
+      settle();
+      check_active($sformatf("after record round %0d", round));
+      check_all_regs($sformatf("after record round %0d", round));
+      foreach (counter[addr]) if (rand_below(2) != 0) write_mirrored(addr, 32'(rand64()));
+      write_mirrored(off("IRQ_STATUS"), 32'(rand64()));
+      settle();
+      check_reg(off("IRQ_STATUS"), irq_status, "after record w1c");
+    end
+    $display("%0d event records, %0d automatic marks", log_events, auto_marks);
+    if (auto_marks == 0) fail("no automatic mark was made");
   endtask
 
   // random event pulses, then counters and interrupt status
@@ -691,7 +883,7 @@ module tb_lh_csr;
     int count = timing_names.size();
     int broken = int'(rand_below(count + 6));
     int rl = int'(rand_range(2, 63));
-    int wl = int'(rand_range(4, 63));
+    int wl = int'(rand_range(4, 16));
     int fgr = int'(rand_below(2));
     int sb_en = int'(rand_below(2));
     int limit = fgr != 0 ? 8 : 4;
@@ -718,7 +910,7 @@ module tb_lh_csr;
       end else begin
         case (broken - count)
           0: rl = int'(rand_below(2));
-          1: wl = int'(rand_below(4));
+          1: wl = rand_below(2) != 0 ? int'(rand_below(4)) : int'(rand_range(17, 63));
           2: postpone = rand_below(2) != 0 ? 0 : int'(rand_range(limit + 1, 15));
           3: pullin = rand_below(2) != 0 ? 0 : int'(rand_range(limit + 1, 15));
           default: begin
@@ -862,6 +1054,8 @@ module tb_lh_csr;
     end
     apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(1, 4)});
     apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(2, 3)});
+    apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(2, 16)});
+    apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(2, 17)});
 
     // postponement and pull-in limits in both refresh modes
     for (int fgr = 0; fgr < 2; fgr++) begin
@@ -887,7 +1081,7 @@ module tb_lh_csr;
     foreach (timing_names[i]) write_mirrored(timing_names[i], reg_mask[timing_names[i]]);
     write_mirrored(off("T_REFI"), 64);
     write_mirrored(off("T_REFI2"), 4 * reg_mask[off("T_RFCSB")]);
-    write_mirrored(off("LAT"), lh_csr_pack_lat(63, 63));
+    write_mirrored(off("LAT"), lh_csr_pack_lat(63, 16));
     write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, 1, 8, 8));
     apply_when_quiescent(1'b0, 1'b1, 1'b0);
   endtask
@@ -899,9 +1093,10 @@ module tb_lh_csr;
     check_reg(off("LOCK"), field("LH_LOCK_LOCK"), "locked");
     quiescent = 1'b1;
 
-    // shadows, apply and lock refuse writes
+    // shadows, marks, apply and lock refuse writes
     foreach (reg_kind[addr]) begin
-      if (reg_kind[addr] == "map" || reg_kind[addr] == "timing") write_reg(addr, ~mirror[addr], 1'b1);
+      if (reg_kind[addr] == "map" || reg_kind[addr] == "timing" || reg_kind[addr] == "lrw")
+        write_reg(addr, ~mirror[addr], 1'b1);
     end
     write_reg(off("APPLY"), field("LH_APPLY_MAP") | field("LH_APPLY_TIMING"), 1'b1);
     write_reg(off("LOCK"), '0, 1'b1);
@@ -924,8 +1119,7 @@ module tb_lh_csr;
   task automatic test_random();
     int targets[$];
     foreach (reg_kind[addr]) begin
-      if (reg_kind[addr] == "rw" || reg_kind[addr] == "map" || reg_kind[addr] == "timing")
-        targets.push_back(addr);
+      if (writable(addr)) targets.push_back(addr);
     end
     quiescent = 1'b0;
     for (int n = 0; n < RandomAccesses; n++) begin
@@ -961,7 +1155,7 @@ module tb_lh_csr;
       reg_name[addr] = lh_csr_reg_name(i);
       reg_kind[addr] = lh_csr_reg_kind(i);
       reg_reset[addr] = lh_csr_reg_reset(i, Reduced);
-      reg_mask[addr] = lh_csr_reg_mask(i);
+      reg_mask[addr] = lh_csr_reg_mask(i, Reduced);
       if (reg_kind[addr] == "timing" && reg_name[addr].substr(0, 1) == "T_") timing_names.push_back(addr);
     end
 
@@ -972,6 +1166,7 @@ module tb_lh_csr;
     test_strobes();
     test_ctrl_status();
     test_events();
+    test_ras_events();
     test_apply();
     test_timing_bounds();
     test_random();

@@ -20,6 +20,7 @@ reset.
                     lh_ecc encode ─────────────────▲
  s_apb ─► lh_csr (shadow and apply, lock, counters, irq)
           lh_csr_rh (tracker group, fail-closed, telemetry, metering)
+          lh_csr_ras (marks, error log, scrub) ──► lh_ecc, lh_scrub per subchannel
 ```
 ## Features
 
@@ -38,8 +39,15 @@ reset.
 - Every DRAM timing constraint as a programmable counter in controller cycles.
 - All-bank and same-bank refresh, normal and fine-granularity modes,
   postponement and pull-in to programmed bounds, temperature rate input.
-- RS(10,8) ECC over GF(2^8), eight codewords per burst, correcting one symbol
-  per codeword, with a cross-codeword device check.
+- RS(10,8) chipkill ECC over GF(2^8), eight codewords per burst, correcting one
+  symbol per codeword, with a cross-codeword device check. A device marked
+  failed, by software or automatically after a programmed number of corrected
+  bursts on it, is decoded as an erasure, and an erasure with one more wrong
+  symbol is reported uncorrectable. An error log keeps the first and the
+  latest ECC event with its DRAM location.
+- Patrol scrub per subchannel at the lowest read priority, which writes
+  corrected lines back and drops a write-back that a port write to the line
+  overtakes.
 - PHY read error recovery: reads in flight complete as uncorrectable, and no
   late return is taken for a later read's data.
 - Per-sub-bank Rowhammer tracking (256 sub-banks per subchannel): a 24-entry
@@ -55,12 +63,11 @@ reset.
 - APB4 registers with shadow and apply, a lock bit, event counters, tracker
   telemetry and an interrupt, described for software by `sw/lh_regs.h`.
 
-Not built yet: patrol scrub, erasure decoding, device marking and the error
-log (specified in the interface specification's Reliability section, whose
-registers answer PSLVERR for now). Power-down, self-refresh and the clock-gate
-enables (`lh_pm`, `lh_csr_pm`) are built and pass their unit tests but are not
-wired in, so the block does not use them and the power registers answer
-PSLVERR. They are listed under known issues.
+Power-down, self-refresh and the clock-gate enables (`lh_pm`, `lh_csr_pm`)
+are built and pass their unit tests but are not wired in, so the block does
+not use them and the power registers answer PSLVERR. The scrub's pause input
+is tied low until the power manager drives it. They are listed under known
+issues.
 
 ## Documents
 
@@ -140,12 +147,24 @@ reason, and CI reports them as skipped. At the time of writing:
 
 Other known weaknesses and gaps:
 
-- Features not built: patrol scrub and the scrub ordering rule, erasure
-  decoding, device marking and the error log (the interface specification's
-  Reliability section and registers). Power-down, self-refresh and clock
-  gating are unit-tested only: `lh_pm` is not wired into the subchannel, the
-  row picker or `lh_csr`, `cg_test_en` is not used yet, and the idle target
-  is not measured.
+- Power-down, self-refresh and clock gating are unit-tested only: `lh_pm` is
+  not wired into the subchannel, the row picker or `lh_csr`, `cg_test_en` is
+  not used yet, and the idle target is not measured. The patrol scrub's pause
+  input is tied low, so the scrub does not pause yet.
+- Device marking, automatic marking, the erasure-corrected counters and the
+  error log are checked by the unit tests of `lh_ecc` and `lh_csr` (random
+  event records against a model of the registers). No top-level test yet
+  fails a device in mid-traffic, marks one, or reads the log after
+  uncorrectable or erasure-corrected events.
+- No top-level test has been run with erasure decoding, the error log and the
+  scrub in place. The top-level `scrub` mode (`make test-top_scrub`, 128 lines
+  per subchannel) is written but has not been run. The scrub is run only by
+  `make test-subch_scrub` on the first 64 lines of a pass: a full pass,
+  `IRQ_STATUS.SCRUB_PASS`, the restart after a map apply and the scrub under
+  a partial write are not run. No test forces a port write into the queue
+  between a scrub read's return and its write-back, so the scheduler's drop
+  at insertion is not exercised: a copy of the RTL with that drop removed
+  passes `subch_scrub`.
 - The tracker's reset configuration (T 2048, L 512) spills uniform random
   benign traffic into HEAVY over a full 32 ms window by reasoning (about 12,800
   ACTs reach L, and a sub-bank can see about 26,800 in a window at the random
