@@ -48,6 +48,9 @@ module lh_ddr5_model
 
   lh_ddr5_device device;
 
+  // location of the burst on rdata, -1 for none
+  longint rdata_key;
+
   initial begin
     int rl;
     int wl;
@@ -83,6 +86,7 @@ module lh_ddr5_model
     init_done = 1'b0;
     rdata_valid = 1'b0;
     rdata = '0;
+    rdata_key = -1;
   end
 
   always @(posedge clk) begin
@@ -90,6 +94,7 @@ module lh_ddr5_model
     init_done <= device.init_done;
     rdata_valid <= device.out_valid;
     rdata <= device.out_data;
+    rdata_key <= device.out_valid ? device.out_key : -1;
   end
 
   // test hooks
@@ -179,8 +184,48 @@ module lh_ddr5_model
     device.fail_device(failed, random, value, rank, bg, bank, row_low, row_high);
   endfunction
 
+  // kind is FAULT_STUCK, FAULT_RANDOM or FAULT_BIT, and percent the share of matching reads hit
+  function automatic void fault_device(int kind, int percent, int failed, logic [3:0] value, int rank,
+                                       int bg, int bank, int row_low, int row_high);
+    device.fault_device(kind, percent, failed, value, rank, bg, bank, row_low, row_high);
+  endfunction
+
   function automatic void clear_device_faults();
     device.clear_device_faults();
+  endfunction
+
+  // mask is xored into one symbol of the next read of the location only
+  function automatic void one_shot_error(int rank, int bg, int bank, int row, int col, int codeword,
+                                         int failed, logic [7:0] mask);
+    device.one_shot_error(rank, bg, bank, row, col, codeword, failed, mask);
+  endfunction
+
+  function automatic int one_shots_armed();
+    return device.one_shots_armed();
+  endfunction
+
+  function automatic void clear_one_shots();
+    device.clear_one_shots();
+  endfunction
+
+  function automatic longint read_commands_at(int rank, int bg, int bank, int row, int col);
+    return device.read_commands_at(rank, bg, bank, row, col);
+  endfunction
+
+  function automatic longint write_commands_at(int rank, int bg, int bank, int row, int col);
+    return device.write_commands_at(rank, bg, bank, row, col);
+  endfunction
+
+  function automatic int injection_count();
+    return device.injections.size();
+  endfunction
+
+  function automatic void injection_at(int index, output longint at_cycle, output longint key,
+                                       output int kind, output int failed);
+    at_cycle = device.injections[index].cycle;
+    key = device.injections[index].key;
+    kind = device.injections[index].kind;
+    failed = device.injections[index].device;
   endfunction
 
   // read index counts every RD and RDA since time zero

@@ -65,6 +65,13 @@ package lh_ddr5_pkg;
     PHY_DROP
   } phy_fault_e;
 
+  // device faults applied to every matching read
+  typedef enum int {
+    FAULT_STUCK,
+    FAULT_RANDOM,
+    FAULT_BIT
+  } device_fault_e;
+
   // contents returned for a line that was never written
   typedef enum int {
     UNWRITTEN_RANDOM,
@@ -177,6 +184,7 @@ package lh_ddr5_pkg;
     bit init_done;
     bit out_valid;
     burst_t out_data;
+    longint out_key;
     bit in_wdata_valid;
     burst_t in_wdata;
 
@@ -194,11 +202,13 @@ package lh_ddr5_pkg;
       longint seq;
       bit drop;
       burst_t data;
+      burst_t flip;
     } read_slot_t;
 
     typedef struct {
+      int kind;
+      int percent;
       int device;
-      bit random;
       logic [3:0] value;
       int rank;
       int bg;
@@ -213,6 +223,21 @@ package lh_ddr5_pkg;
       longint index;
       longint key;
     } phy_fault_t;
+
+    typedef struct {
+      longint key;
+      int codeword;
+      int device;
+      logic [7:0] mask;
+    } one_shot_t;
+
+    // one fault that reached a read return
+    typedef struct {
+      longint cycle;
+      longint key;
+      int kind;
+      int device;
+    } injection_t;
 
     // configuration, set from parameters and changeable by tasks
     int timing[T_KINDS];
@@ -292,6 +317,10 @@ package lh_ddr5_pkg;
     read_slot_t read_queue[$];
     device_fault_t device_faults[$];
     phy_fault_t phy_faults[$];
+    one_shot_t one_shots[$];
+    injection_t injections[$];
+    longint read_commands[longint];
+    longint write_commands[longint];
 
 
 
@@ -356,6 +385,8 @@ package lh_ddr5_pkg;
       write_queue.delete();
       read_queue.delete();
       phy_faults.delete();
+      read_commands.delete();
+      write_commands.delete();
     endfunction
 
     function void refresh_start(int r, longint now);
@@ -678,9 +709,12 @@ package lh_ddr5_pkg;
         end
       end
 
-      if (is_read) read_issue(key);
-      else begin
+      if (is_read) begin
+        read_commands[key] = read_commands.exists(key) ? read_commands[key] + 1 : 1;
+        read_issue(key);
+      end else begin
         write_slot_t slot;
+        write_commands[key] = write_commands.exists(key) ? write_commands[key] + 1 : 1;
         slot.due = cycle + write_latency;
         slot.key = key;
         slot.seq = seq;
@@ -710,6 +744,7 @@ package lh_ddr5_pkg;
       slot.seq = seq;
       slot.drop = 1'b0;
       slot.data = apply_device_faults(memory[key], key);
+      slot.flip = take_one_shot(key);
       foreach (phy_faults[i]) begin
         if (phy_faults[i].by_key ? (phy_faults[i].key == key) : (phy_faults[i].index == read_index)) begin
           case (phy_faults[i].kind)
@@ -759,15 +794,49 @@ package lh_ddr5_pkg;
       b = int'((key >> 23) & 3);
       row = int'((key >> 7) & 16'hffff);
       foreach (device_faults[i]) begin
+        burst_t unfaulted;
         if (device_faults[i].rank >= 0 && device_faults[i].rank != r) continue;
         if (device_faults[i].bg >= 0 && device_faults[i].bg != g) continue;
         if (device_faults[i].bank >= 0 && device_faults[i].bank != b) continue;
         if (row < device_faults[i].row_low || row > device_faults[i].row_high) continue;
-        for (int beat = 0; beat < `LH_BEATS; beat++)
-          data[beat*`LH_BEAT_W+device_faults[i].device*4+:4] =
-              device_faults[i].random ? 4'($urandom) : device_faults[i].value;
+        if (device_faults[i].percent < 100 && $urandom % 100 >= device_faults[i].percent) continue;
+        unfaulted = data;
+        case (device_faults[i].kind)
+          FAULT_BIT: data[($urandom % `LH_BEATS)*`LH_BEAT_W+device_faults[i].device*4+$urandom%4] ^= 1'b1;
+          FAULT_RANDOM:
+          for (int beat = 0; beat < `LH_BEATS; beat++)
+            data[beat*`LH_BEAT_W+device_faults[i].device*4+:4] = 4'($urandom);
+          default:
+          for (int beat = 0; beat < `LH_BEATS; beat++)
+            data[beat*`LH_BEAT_W+device_faults[i].device*4+:4] = device_faults[i].value;
+        endcase
+        if (data != unfaulted) note_injection(key, device_faults[i].kind, device_faults[i].device);
       end
       return data;
+    endfunction
+
+    function void note_injection(longint key, int kind, int device);
+      injection_t record;
+      record.cycle = cycle;
+      record.key = key;
+      record.kind = kind;
+      record.device = device;
+      injections.push_back(record);
+      if (injections.size() > 4096) void'(injections.pop_front());
+    endfunction
+
+    // symbol flips of every one-shot error armed at this location, each used once
+    function burst_t take_one_shot(longint key);
+      burst_t flip;
+      flip = '0;
+      for (int i = 0; i < one_shots.size(); i++) begin
+        if (one_shots[i].key != key) continue;
+        flip[2*one_shots[i].codeword*`LH_BEAT_W+one_shots[i].device*4+:4] ^= one_shots[i].mask[3:0];
+        flip[(2*one_shots[i].codeword+1)*`LH_BEAT_W+one_shots[i].device*4+:4] ^= one_shots[i].mask[7:4];
+        note_injection(key, -1, one_shots[i].device);
+        one_shots.delete(i--);
+      end
+      return flip;
     endfunction
 
     // read return for the next cycle
@@ -780,9 +849,11 @@ package lh_ddr5_pkg;
           else read_queue.delete(i--);
         end
       end
+      out_key = -1;
       if (found >= 0) begin
         out_valid = 1'b1;
-        out_data = read_queue[found].data;
+        out_data = read_queue[found].data ^ read_queue[found].flip;
+        out_key = read_queue[found].key;
       end else begin
         burst_t junk;
         for (int i = 0; i < `LH_BURST_W / 32; i++) junk[i*32+:32] = $urandom;
@@ -901,9 +972,17 @@ package lh_ddr5_pkg;
     // rank, bg or bank of -1 match any
     function void fail_device(int device, bit random, logic [3:0] value, int rank, int bg,
                                         int bank, int row_low, int row_high);
+      fault_device(random ? FAULT_RANDOM : FAULT_STUCK, 100, device, value, rank, bg, bank, row_low,
+                   row_high);
+    endfunction
+
+    // percent is the share of matching reads that the fault touches
+    function void fault_device(int kind, int percent, int device, logic [3:0] value, int rank, int bg,
+                               int bank, int row_low, int row_high);
       device_fault_t fault;
+      fault.kind = kind;
+      fault.percent = percent;
       fault.device = device;
-      fault.random = random;
       fault.value = value;
       fault.rank = rank;
       fault.bg = bg;
@@ -915,6 +994,37 @@ package lh_ddr5_pkg;
 
     function void clear_device_faults();
       device_faults.delete();
+    endfunction
+
+    // the next read of the location returns symbol (codeword, device) xor mask
+    function void one_shot_error(int rank, int bg, int bank, int row, int col, int codeword, int device,
+                                 logic [7:0] mask);
+      one_shot_t error;
+      error.key = location(rank, bg, bank, row, col);
+      error.codeword = codeword;
+      error.device = device;
+      error.mask = mask;
+      one_shots.push_back(error);
+    endfunction
+
+    function int one_shots_armed();
+      return one_shots.size();
+    endfunction
+
+    function void clear_one_shots();
+      one_shots.delete();
+    endfunction
+
+    function longint read_commands_at(int rank, int bg, int bank, int row, int col);
+      longint key;
+      key = location(rank, bg, bank, row, col);
+      return read_commands.exists(key) ? read_commands[key] : 0;
+    endfunction
+
+    function longint write_commands_at(int rank, int bg, int bank, int row, int col);
+      longint key;
+      key = location(rank, bg, bank, row, col);
+      return write_commands.exists(key) ? write_commands[key] : 0;
     endfunction
 
     // read index counts every RD and RDA since time zero
@@ -991,6 +1101,7 @@ package lh_ddr5_pkg;
       init_done = 1'b0;
       out_valid = 1'b0;
       out_data = '0;
+      out_key = -1;
       clear_state();
     endfunction
 
