@@ -5,7 +5,7 @@ $(eval $(call vtest,ddr5_model,tb_lh_ddr5,$(DDR5_MODEL_SRC) dv/tb/tb_lh_ddr5.sv,
 
 # top level: one build per configuration, shared by the modes
 TOP_RTL = $(filter-out $(RTLDIR)/lh_top_%,$(wildcard $(RTLDIR)/lh_*.v))
-TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_map.c dv/tb/tb_lh_top_cfg.c \
+TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_map.c dv/cmodel/lh_cmodel_ras.c dv/tb/tb_lh_top_cfg.c \
 	dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv dv/tb/tb_lh_top_axi_if.sv dv/tb/tb_lh_top_pkg.sv \
 	dv/tb/tb_lh_top.sv $(wildcard dv/chk/*.sv) $(TOP_RTL)
 
@@ -15,8 +15,9 @@ TOP_VFLAGS := --output-groups 24 -Idv/tb
 
 $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 
-# the tracker modes are included into the testbench module
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv
+# the tracker and chipkill modes are included into the testbench module
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_ecc.sv \
+	dv/cmodel/lh_cmodel_ras.h
 
 # vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
 define vtest_shared
@@ -39,9 +40,15 @@ TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_b
 
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
+# chipkill, both builds
+TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register ecc_mark_traffic ecc_mark_auto \
+	ecc_erasure_plus ecc_counters ecc_log ecc_scrub_repair ecc_scrub_race ecc_scrub_reset
+
+$(foreach m,$(TOP_ECC_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+
 # reduced build: top_reduced runs the random mode, the other modes share its binary
 # reduced rand_bw prints its figure only: 8 banks at T_RC 16 cap random row misses at half of peak
 $(eval $(call vtest,top_reduced,tb_lh_top,$(TOP_SRC),+mode=random,+define+LH_REDUCED $(TOP_VFLAGS)))
 
-$(foreach m,$(filter-out random,$(TOP_MODES)),\
+$(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES),\
 	$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))

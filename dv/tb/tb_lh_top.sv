@@ -670,6 +670,7 @@ module tb_lh_top;
   endtask
 
 `include "tb_lh_top_rh.sv"
+`include "tb_lh_top_ecc.sv"
 
   // traffic modes
   task automatic run_smoke();
@@ -1269,6 +1270,18 @@ module tb_lh_top;
       "rh_benign": run_rh_benign();
       "rh_benign_bw": run_rh_benign_bandwidth(80.0);
       "rh_escape": run_rh_escape();
+      "ecc_fail_stuck": run_ecc_fail(FAULT_STUCK);
+      "ecc_fail_random": run_ecc_fail(FAULT_RANDOM);
+      "ecc_fail_bits": run_ecc_fail(FAULT_BIT);
+      "ecc_mark_register": run_ecc_mark_register();
+      "ecc_mark_traffic": run_ecc_mark_traffic();
+      "ecc_mark_auto": run_ecc_mark_auto();
+      "ecc_erasure_plus": run_ecc_erasure_plus();
+      "ecc_counters": run_ecc_counters();
+      "ecc_log": run_ecc_log();
+      "ecc_scrub_repair": run_ecc_scrub_repair();
+      "ecc_scrub_race": run_ecc_scrub_race();
+      "ecc_scrub_reset": run_ecc_scrub_reset();
       default: begin
         errors++;
         $display("ERROR unknown mode %s", mode);
