@@ -28,7 +28,7 @@ test-$(1): $(BUILD)/$(2)/V$(3)
 	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/$(2)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
 endef
 
-# ordering case c (scrub write-back against a port write) waits for patrol scrub
+# ordering case c (scrub write-back against a port write) is the chipkill mode ecc_scrub_race
 TOP_MODES := random decerr ue reset phy_err seq_bw rand_bw refresh qos_starve same_id_line \
 	partial_urgent single_writer merge_chain merge_ue
 
