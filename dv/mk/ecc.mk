@@ -14,3 +14,15 @@ test-lh_ecc_mark_change: $(BUILD)/lh_ecc/Vtb_lh_ecc
 	@mkdir -p $(BUILD)/lh_ecc_mark_change
 	@BUILD=$(BUILD) scripts/run_test.sh lh_ecc_mark_change $(BUILD)/lh_ecc/Vtb_lh_ecc \
 		+verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) +mark_change
+
+# marks, counters and error log model against hand-worked cases
+RAS_MODEL := dv/cmodel/lh_cmodel_ras.c dv/cmodel/lh_cmodel_mem.c
+TESTS += lh_ras_model
+$(BUILD)/lh_ras_model/lh_ras_model_test: dv/cmodel/lh_ras_model_test.c $(RAS_MODEL) dv/cmodel/lh_cmodel_ras.h \
+		dv/cmodel/lh_cmodel_ecc.c sw/lh_regs.h
+	@mkdir -p $(BUILD)/lh_ras_model
+	@$(CC) -O1 -Wall -Wextra -Isw -Idv/cmodel -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
+		-o $@ dv/cmodel/lh_ras_model_test.c $(RAS_MODEL)
+.PHONY: test-lh_ras_model
+test-lh_ras_model: $(BUILD)/lh_ras_model/lh_ras_model_test
+	@BUILD=$(BUILD) scripts/run_test.sh lh_ras_model $<
