@@ -53,6 +53,7 @@ module tb_lh_ddr5;
     DO_FLIP,
     DO_FAIL_DEVICE,
     DO_CLEAR_FAULTS,
+    DO_ONE_SHOT,
     DO_PHY_NEXT,
     DO_PHY_LINE,
     DO_SUPPRESS_WDATA,
@@ -603,7 +604,19 @@ module tb_lh_ddr5;
           at += C_CCD_L;
           add(at, '0, cmd_cas(`LH_OP_RD, 0, D_BG, D_BANK, D_COL));
           expected_reads[at+RL] = second ^ mask;
-          expect_returns = 6;
+
+          // one-shot error in codeword 2 of device 5, used by the next read only
+          add_action(at + 1, DO_ONE_SHOT, 0, '0);
+          at += C_CCD_L;
+          add(at, '0, cmd_cas(`LH_OP_RD, 0, D_BG, D_BANK, D_COL));
+          stuck = second ^ mask;
+          stuck[4*40+20+:4] ^= 4'hc;
+          stuck[5*40+20+:4] ^= 4'h3;
+          expected_reads[at+RL] = stuck;
+          at += C_CCD_L;
+          add(at, '0, cmd_cas(`LH_OP_RD, 0, D_BG, D_BANK, D_COL));
+          expected_reads[at+RL] = second ^ mask;
+          expect_returns = 8;
           expect_violations("data round trip and stored faults", -1, 0);
         end
         40, 41, 42: begin
@@ -755,6 +768,7 @@ module tb_lh_ddr5;
       DO_FLIP: dram.flip_bits(0, D_BG, D_BANK, D_ROW, D_COL, data);
       DO_FAIL_DEVICE: dram.fail_device(argument, 1'b0, 4'ha, 0, D_BG, D_BANK, 0, 65535);
       DO_CLEAR_FAULTS: dram.clear_device_faults();
+      DO_ONE_SHOT: dram.one_shot_error(0, D_BG, D_BANK, D_ROW, D_COL, 2, 5, 8'h3c);
       DO_PHY_NEXT: dram.phy_fault_at_read(argument, dram.reads_issued());
       DO_PHY_LINE: dram.phy_fault_at_line(argument, 0, D_BG, D_BANK, D_ROW, D_COL);
       DO_SUPPRESS_WDATA: suppress_write_data = argument[0];

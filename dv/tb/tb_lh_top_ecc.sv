@@ -33,17 +33,6 @@
   int ras_line_outcome[longint];
   bit [511:0] ras_line_data[longint];
 
-  typedef struct {
-    longint cycle;
-    longint line;
-    int sub;
-    int rank;
-    int outcome;
-    int device;
-  } ras_event_t;
-
-  ras_event_t ras_history[$];
-
   function automatic longint rdata_key(int sub);
 `ifndef LH_REDUCED
     if (sub == 1) return dram1.rdata_key;
@@ -63,7 +52,6 @@
     int addr;
     longint line;
     bit [511:0] data;
-    ras_event_t record;
     key = rdata_key(sub);
     ras_last_burst = cycle;
     if (key < 0) begin
@@ -83,15 +71,6 @@
     ras_line_outcome[line] = outcome;
     ras_line_data[line] = data;
     lh_mem_poison(line, outcome == RAS_UE);
-    if (outcome != RAS_CLEAN) begin
-      record.cycle = cycle;
-      record.line = line;
-      record.sub = sub;
-      record.rank = rank;
-      record.outcome = outcome;
-      record.device = device;
-      ras_history.push_back(record);
-    end
   endfunction
 
   always @(posedge clk)
@@ -110,7 +89,6 @@
     ras_source = SOURCE_DEMAND;
     ras_last_burst = 0;
     ras_outcomes = '{default: 0};
-    ras_history.delete();
     ras_on = 1'b1;
   endtask
 
@@ -273,30 +251,26 @@
   endfunction
 
   // register checks against the ras model, made with no burst in the last eight cycles
-  task automatic apb_check(int addr, int expected, int mask, string what);
+  task automatic apb_check(int addr, int expected, string what);
     int value;
     apb_read(addr, value);
-    if ((value & mask) != (expected & mask)) begin
+    if (value != expected) begin
       errors++;
-      $display("ERROR %s: register %03h reads %08h, expected %08h (mask %08h)", what, addr, value, expected,
-               mask);
+      $display("ERROR %s: register %03h reads %08h, expected %08h", what, addr, value, expected);
     end
   endtask
 
-  task automatic ras_check(string what, bit check_source);
+  task automatic ras_check(string what);
     int registers[$];
-    int info_mask;
     int status;
     longint last_burst;
     registers = '{`LH_REG_ECC_CE0, `LH_REG_ECC_UE0, `LH_REG_ECC_CE1, `LH_REG_ECC_UE1, `LH_REG_ECC_EC0,
                   `LH_REG_ECC_EC1, `LH_REG_MARK0, `LH_REG_MARK1, `LH_REG_MARK_CFG, `LH_REG_LOG_STATUS,
-                  `LH_REG_LOG_FIRST_ROW, `LH_REG_LOG_LATEST_ROW};
+                  `LH_REG_LOG_FIRST_INFO, `LH_REG_LOG_FIRST_ROW, `LH_REG_LOG_LATEST_INFO,
+                  `LH_REG_LOG_LATEST_ROW};
     while (cycle - ras_last_burst < 8) @(negedge clk);
     last_burst = ras_last_burst;
-    info_mask = check_source ? -1 : ~32'hc;
-    foreach (registers[i]) apb_check(registers[i], int'(lh_ras_reg(registers[i])), -1, what);
-    apb_check(`LH_REG_LOG_FIRST_INFO, int'(lh_ras_reg(`LH_REG_LOG_FIRST_INFO)), info_mask, what);
-    apb_check(`LH_REG_LOG_LATEST_INFO, int'(lh_ras_reg(`LH_REG_LOG_LATEST_INFO)), info_mask, what);
+    foreach (registers[i]) apb_check(registers[i], int'(lh_ras_reg(registers[i])), what);
     apb_read(`LH_REG_IRQ_STATUS, status);
     if ((status & RAS_IRQ_MASK) != lh_ras_irq()) begin
       errors++;
@@ -431,7 +405,7 @@
     clear_faults();
     repeat (500) @(negedge clk);
     stop_background(50000);
-    ras_check("device failed mid-traffic", 1'b1);
+    ras_check("device failed mid-traffic");
     if (ras_outcomes[RAS_CE] < 100 || ras_outcomes[RAS_UE] != 0 || ras_outcomes[RAS_EC] != 0) begin
       errors++;
       $display("ERROR expected only corrected events, and at least 100 of them");
@@ -463,7 +437,7 @@
     traffic_on();
     repeat (3000) @(negedge clk);
     stop_background(50000);
-    ras_check("failed devices marked by register", 1'b1);
+    ras_check("failed devices marked by register");
     if (ras_outcomes[RAS_EC] < 50 || ras_outcomes[RAS_CE] != 0 || ras_outcomes[RAS_UE] != 0) begin
       errors++;
       $display("ERROR expected only erasure-corrected events, and at least 50 of them");
@@ -485,7 +459,7 @@
       traffic_on();
       repeat (1500) @(negedge clk);
       stop_background(50000);
-      ras_check($sformatf("mark step %0d", step), 1'b1);
+      ras_check($sformatf("mark step %0d", step));
       if (step == 0 && (ras_outcomes[RAS_CE] != earlier[RAS_CE] || ras_outcomes[RAS_EC] != earlier[RAS_EC] ||
                         ras_outcomes[RAS_UE] != earlier[RAS_UE])) begin
         errors++;
@@ -515,7 +489,7 @@
       endcase
     end
     stop_background(50000);
-    ras_check("marks written under traffic", 1'b1);
+    ras_check("marks written under traffic");
   endtask
 
   // corrected bursts of one device reach the threshold and mark it
@@ -549,7 +523,7 @@
         one_shot(probe_lines[i], i % 8, 2, 8'h21);
         read_one(i % 4, probe_lines[i], burst);
       end
-      ras_check($sformatf("round %0d below the threshold", round), 1'b1);
+      ras_check($sformatf("round %0d below the threshold", round));
       if (lh_ras_mark(sub, rank) >= 0) begin
         errors++;
         $display("ERROR device marked below the threshold");
@@ -563,7 +537,7 @@
       read_one(i % 4, probe_lines[i % probe_lines.size()], burst);
       repeat (4) @(negedge clk);
     end
-    ras_check("random device past the threshold", 1'b1);
+    ras_check("random device past the threshold");
     if (lh_ras_mark(sub, rank) != 7) begin
       errors++;
       $display("ERROR device 7 not marked in the model after %0d corrected bursts", threshold);
@@ -591,7 +565,7 @@
       read_one(i % 4, probe_lines[i], burst);
       repeat (4) @(negedge clk);
     end
-    ras_check("mark not in force replaced under LOCK", 1'b1);
+    ras_check("mark not in force replaced under LOCK");
     if (lh_ras_mark(0, 0) != 1) begin
       errors++;
       $display("ERROR device 1 not marked in the model");
@@ -670,7 +644,7 @@
         end
     clear_faults();
     for (int s = 0; s < SUBCH; s++) apb_set(mark_register(s), 0);
-    ras_check("erasure plus one more error", 1'b1);
+    ras_check("erasure plus one more error");
     $display("%0d reads with an erasure and one more error", runs);
   endtask
 
@@ -687,21 +661,21 @@
     // one of each outcome, then the log overflows on the third event
     one_shot(ecc_lines[0], 1, 3, 8'h10);
     read_one(0, ecc_lines[0], burst);
-    ras_check("one corrected event", 1'b1);
+    ras_check("one corrected event");
     one_shot(ecc_lines[1], 2, 4, 8'h01);
     one_shot(ecc_lines[1], 5, 8, 8'h80);
     read_one(1, ecc_lines[1], burst);
-    ras_check("one uncorrectable event", 1'b1);
+    ras_check("one uncorrectable event");
     mark_line(ecc_lines[2], 9);
     one_shot(ecc_lines[2], 5, 9, 8'h0f);
     read_one(2, ecc_lines[2], burst);
     for (int s = 0; s < SUBCH; s++) apb_set(mark_register(s), 0);
-    ras_check("one erasure-corrected event", 1'b1);
+    ras_check("one erasure-corrected event");
 
     // W1C one bit at a time, then the mask
     foreach (ras_irq_bits[i]) begin
       apb_set(`LH_REG_IRQ_STATUS, 1 << ras_irq_bits[i]);
-      ras_check($sformatf("IRQ_STATUS bit %0d cleared", ras_irq_bits[i]), 1'b1);
+      ras_check($sformatf("IRQ_STATUS bit %0d cleared", ras_irq_bits[i]));
     end
     one_shot(ecc_lines[3], 0, 0, 8'h01);
     read_one(3, ecc_lines[3], burst);
@@ -724,7 +698,7 @@
     apb_set(`LH_REG_ECC_UE0, 'h1234);
     apb_set(`LH_REG_ECC_EC0, -1);
     apb_set(`LH_REG_LOG_STATUS, 1);
-    ras_check("counters and log cleared", 1'b1);
+    ras_check("counters and log cleared");
 
     // clears racing corrected events on a failed device
     fault_rank(sub, FAULT_STUCK, 100, 5, 4'hc, 0);
@@ -740,7 +714,7 @@
     end
     stop_background(50000);
     clear_faults();
-    ras_check("clears under corrected events", 1'b1);
+    ras_check("clears under corrected events");
   endtask
 
   // first and latest records against the faults that the device model injected
@@ -764,7 +738,7 @@
       fill_lines(fill);
     end
     apb_set(`LH_REG_LOG_STATUS, 1);
-    ras_check("log empty", 1'b1);
+    ras_check("log empty");
 
     // first event in both records
     one_shot(lines[0], 4, 3, 8'h5a);
@@ -777,7 +751,7 @@
     end
     check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, injected, device, "first event");
     check_log_record(1'b0, RAS_CE, SOURCE_DEMAND, injected, device, "first event");
-    ras_check("first event", 1'b1);
+    ras_check("first event");
 
     // uncorrectable with no mark
     one_shot(lines[1], 0, 1, 8'h01);
@@ -785,7 +759,7 @@
     read_one(1, lines[1], burst);
     check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[0], 3, "second event");
     check_log_record(1'b0, RAS_UE, SOURCE_DEMAND, lines[1], DEVICE_NONE, "second event");
-    ras_check("second event", 1'b1);
+    ras_check("second event");
 
     // erasure-corrected, the third event overflows
     apb_set(mark_register(0), (1 | (8 << 4)) << (8 * (RANKS - 1)));
@@ -794,7 +768,7 @@
     last_injection(0, injected, device);
     check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[0], 3, "third event");
     check_log_record(1'b0, RAS_EC, SOURCE_DEMAND, injected, device, "third event");
-    ras_check("third event", 1'b1);
+    ras_check("third event");
 
     // uncorrectable with the mark in force names the marked device
     one_shot(lines[2], 2, 0, 8'h11);
@@ -814,7 +788,7 @@
     repeat (20) @(negedge clk);
     ras_source = SOURCE_DEMAND;
     check_log_record(1'b0, RAS_CE, SOURCE_MERGE, lines[3], 9, "merge read");
-    ras_check("merge read event", 1'b1);
+    ras_check("merge read event");
 
     // events of both subchannels, then a clear
     one_shot(lines[4], 1, 2, 8'h08);
@@ -822,14 +796,14 @@
     agents[0].queue_burst(line_burst(1'b0, 5, lines[4], 0));
     agents[1].queue_burst(line_burst(1'b0, 5, lines[5], 0));
     wait_idle(5000);
-    ras_check("two events", 1'b1);
+    ras_check("two events");
     apb_set(`LH_REG_LOG_STATUS, 1);
-    ras_check("log cleared", 1'b1);
+    ras_check("log cleared");
     one_shot(lines[5], 5, 4, 8'h44);
     read_one(0, lines[5], burst);
     check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[5], 4, "first event after the clear");
     check_log_record(1'b0, RAS_CE, SOURCE_DEMAND, lines[5], 4, "first event after the clear");
-    ras_check("first event after the clear", 1'b1);
+    ras_check("first event after the clear");
   endtask
 
   // scrub lines: index i below 128 is column i of row 0, bank 0, bank group 0, rank 0
@@ -888,7 +862,7 @@
     wait_scrub_read(lines[16*(SUBCH-1)+12], 0, 20000, seen);
     scrub_off();
     ras_source = SOURCE_DEMAND;
-    ras_check("scrub pass over stored errors", 1'b1);
+    ras_check("scrub pass over stored errors");
 
     for (int s = 0; s < SUBCH; s++) begin
       burst_t stored;
@@ -925,7 +899,7 @@
         $display("ERROR uncorrectable line %h read OKAY after the scrub", lines[9]);
       end
     end
-    ras_check("reads after the scrub", 1'b1);
+    ras_check("reads after the scrub");
   endtask
 
   // a port write between the scrub read of a line and its write-back wins
@@ -1032,7 +1006,7 @@
     apb_run_queue();
     foreach (agents[p]) agents[p].ports_open = 1'b1;
     wait_done(first_read, 10000, "read queued in the first cycle after reset");
-    ras_check("after reset", 1'b1);
+    ras_check("after reset");
 
     // the scrub stays off after reset, then starts again at line 0
     repeat (2000) @(negedge clk);
@@ -1049,5 +1023,5 @@
         errors++;
         $display("ERROR subchannel %0d: the scrub did not restart at line 0", s);
       end
-    ras_check("scrub after reset", 1'b1);
+    ras_check("scrub after reset");
   endtask
