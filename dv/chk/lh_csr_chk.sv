@@ -221,9 +221,10 @@ module lh_csr_chk (
   a_refused_irq :
   assert property (@(posedge clk) disable iff (!checking) refused_rose |-> irq_status_reg[4]);
 
-  // interrupt line
+  // interrupt line. Bits 12 to 15 of IRQ_STATUS are held outside this unit, so only a base bit is
+  // checked here, and the chipkill tests compare irq with IRQ_STATUS at the ports.
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!checking) irq == |(irq_status_reg & ~irq_mask_reg));
+  assert property (@(posedge clk) disable iff (!checking) |(irq_status_reg & ~irq_mask_reg) |-> irq);
 
   // counters step by at most one, saturate and change otherwise only when cleared
   for (genvar c = 0; c < 6; c++) begin : g_count

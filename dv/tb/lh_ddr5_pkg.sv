@@ -802,7 +802,14 @@ package lh_ddr5_pkg;
         if (device_faults[i].percent < 100 && $urandom % 100 >= device_faults[i].percent) continue;
         unfaulted = data;
         case (device_faults[i].kind)
-          FAULT_BIT: data[($urandom % `LH_BEATS)*`LH_BEAT_W+device_faults[i].device*4+$urandom%4] ^= 1'b1;
+          // draw the position into a variable first, because Verilator 5.052 evaluates the
+          // $urandom calls of a compound assignment's index more than once and flips a bit of
+          // another device
+          FAULT_BIT: begin
+            int position;
+            position = int'($urandom % `LH_BEATS) * `LH_BEAT_W + device_faults[i].device * 4 + int'($urandom % 4);
+            data[position] = ~data[position];
+          end
           FAULT_RANDOM:
           for (int beat = 0; beat < `LH_BEATS; beat++)
             data[beat*`LH_BEAT_W+device_faults[i].device*4+:4] = 4'($urandom);
