@@ -135,9 +135,20 @@ reason, and CI reports them as skipped. At the time of writing:
   triggers and stops at the same mitigation check.
 - `top_reduced_seq_bw`: 84.0% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
+- The patrol scrub tests (`top_ecc_scrub_repair`, `top_ecc_scrub_race`,
+  `top_ecc_scrub_reset` and their `top_reduced_` forms) fail because the scrub
+  is not yet connected in `lh_top`, so no scrub read reaches the DRAM.
+- `lh_csr`: the register test has no entry for the reliability registers
+  (0x200 to 0x244) and still expects PSLVERR there.
 
 Other known weaknesses and gaps:
 
+- No test completes a patrol scrub pass. The smallest configuration has 2^22
+  lines per subchannel (reduced build) and the scrub keeps one line
+  outstanding, so `IRQ_STATUS.SCRUB_PASS` is not checked.
+- The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
+  it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
+  chipkill tests.
 - Features not built: patrol scrub and the scrub ordering rule, erasure
   decoding, device marking and the error log (the interface specification's
   Reliability section and registers), power-down, self-refresh and clock
