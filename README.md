@@ -151,20 +151,12 @@ Other known weaknesses and gaps:
   not wired into the subchannel, the row picker or `lh_csr`, `cg_test_en` is
   not used yet, and the idle target is not measured. The patrol scrub's pause
   input is tied low, so the scrub does not pause yet.
-- Device marking, automatic marking, the erasure-corrected counters and the
-  error log are checked by the unit tests of `lh_ecc` and `lh_csr` (random
-  event records against a model of the registers). No top-level test yet
-  fails a device in mid-traffic, marks one, or reads the log after
-  uncorrectable or erasure-corrected events.
-- No top-level test has been run with erasure decoding, the error log and the
-  scrub in place. The top-level `scrub` mode (`make test-top_scrub`, 128 lines
-  per subchannel) is written but has not been run. The scrub is run only by
-  `make test-subch_scrub` on the first 64 lines of a pass: a full pass,
-  `IRQ_STATUS.SCRUB_PASS`, the restart after a map apply and the scrub under
-  a partial write are not run. No test forces a port write into the queue
-  between a scrub read's return and its write-back, so the scheduler's drop
-  at insertion is not exercised: a copy of the RTL with that drop removed
-  passes `subch_scrub`.
+- No test completes a patrol scrub pass. The smallest configuration has 2^22
+  lines per subchannel (reduced build) and the scrub keeps one line
+  outstanding, so `IRQ_STATUS.SCRUB_PASS` is not checked.
+- The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
+  it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
+  chipkill tests.
 - The tracker's reset configuration (T 2048, L 512) spills uniform random
   benign traffic into HEAVY over a full 32 ms window by reasoning (about 12,800
   ACTs reach L, and a sub-bank can see about 26,800 in a window at the random
