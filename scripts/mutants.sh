@@ -70,7 +70,7 @@ kind_of() {
   '
 }
 
-# lines worth a mutant: code with an operator, no declaration, port, directive or comment alone
+# lines worth a mutant: code with an operator, no declaration, port, parameter, directive or comment alone
 # lines outside inactive `ifdef branches (MUTANT_DEFINES lists the active macros)
 candidates() {
   MUTANT_DEFINES=${MUTANT_DEFINES:-} perl -ne '
@@ -84,6 +84,10 @@ candidates() {
     if (/^\s*`else\b/) { $t = pop @taken; pop @live; push @live, $live[-1] && !$t; push @taken, 1; next; }
     if (/^\s*`endif\b/) { pop @live; pop @taken; next; }
     next unless $live[-1];
+    # module headers and parameter lines hold constants, not logic
+    if (/^\s*module\b/) { $header = 1; }
+    if ($header) { $header = 0 if /\)\s*;/ || /^\s*module\s+\w+\s*;/; next; }
+    next if /^\s*(parameter|localparam)\b/;
     next if /\t/ || /^\s*$/ || m{^\s*//} || /^\s*`/;
     next if /^\s*(endmodule|module|generate|endgenerate|begin|end|else|endcase|default)\b[^=]*$/;
     next if /^\s*(input|output|inout)\b/;
@@ -91,7 +95,7 @@ candidates() {
     next if /^\s*for\s*\(/;
     next if /^\s*(reg|wire|integer|genvar|parameter|localparam)\b[^=]*$/;
     print "$ARGV\t$.\n";
-  } continue { if (eof) { close ARGV; @live = (1); @taken = (); }' "$@"
+  } continue { if (eof) { close ARGV; @live = (1); @taken = (); $header = 0; }' "$@"
 }
 
 next_id() {
@@ -112,8 +116,14 @@ cmd_draw() {
   mkdir -p "$WORK"
   source=$WORK/random.$unit
   yes "$unit" | head -c 1M > "$source"
-  want_control=$(((count + 1) / 2))
-  want_data=$((count / 2))
+  # kinds are split so that the whole table comes as close to half control as the draw allows
+  local rows have_control
+  rows=$(tail -n +2 "$TABLE" | wc -l)
+  have_control=$(tail -n +2 "$TABLE" | awk -F'\t' '$5 == "control"' | wc -l)
+  want_control=$(((rows + count + 1) / 2 - have_control))
+  [ "$want_control" -ge 0 ] || want_control=0
+  [ "$want_control" -le "$count" ] || want_control=$count
+  want_data=$((count - want_control))
 
   local picked=() file line text new kind
   while IFS=$'\t' read -r file line; do
