@@ -960,6 +960,9 @@ module tb_lh_subch;
                refab_count[r], refsb_count[r], intervals);
       if (done + int'(cfg_ref_postpone) + 1 < intervals)
         fail($sformatf("rank %0d refreshed %0d times in %0d intervals", r, done, intervals));
+      if (done > intervals + int'(cfg_ref_pullin) + 1)
+        fail($sformatf("rank %0d refreshed %0d times in %0d intervals, pull-in %0d", r, done,
+                       intervals, cfg_ref_pullin));
       if (!(cfg_ref_fgr && cfg_ref_sb_en) && refsb_count[r] != 0) fail("REFSB in normal mode");
     end
   endtask
@@ -970,6 +973,14 @@ module tb_lh_subch;
     // row misses on every bank of both ranks, so a refresh is never free to issue
     run_random(1200, 0, 4096, 1'b1, 0);
     drain("refresh");
+    check_refresh_counts(start, interval);
+  endtask
+
+  task automatic mode_ref_idle(int interval);
+    longint start;
+    // no traffic, so refresh is pulled in to its bound and then follows the interval
+    start = cycle;
+    tick(12 * interval);
     check_refresh_counts(start, interval);
   endtask
 
@@ -1444,6 +1455,7 @@ module tb_lh_subch;
       end
       "ref_ab": config_refresh(0, 0, 1, 1, 320, 624, 0);
       "ref_sb": config_refresh(1, 1, 2, 2, 1248, 624, 1);
+      "ref_idle": config_refresh(0, 0, 1, 3, 320, 624, 0);
       "act_rate": begin
         config_refresh(1, 1, 4, 4, 65535, 65535, 0);
         cfg_page_policy = 2'd2;
@@ -1467,6 +1479,7 @@ module tb_lh_subch;
       "closes": mode_closes();
       "ref_ab": mode_refresh(320);
       "ref_sb": mode_refresh(312);
+      "ref_idle": mode_ref_idle(320);
       "seq_bw": mode_seq_bw();
       "rand_bw": mode_rand_bw();
       "wm_exit": mode_wm_exit();
