@@ -113,6 +113,7 @@ module tb_lh_rh;
   longint unsigned rng_state = 64'h6a09_e667_f3bc_c908;
   int errors = 0;
   int cycles = 0;
+  int reset_steps = 0;
   string mode = "random";
   bit trace = 1'b0;
 
@@ -225,7 +226,16 @@ module tb_lh_rh;
                cycles, act_valid, act_addr, act_mit, lfsr_load, clear_all, window_tick,
                inject_parity, fail_closed, thresh, limit, prob, exp_valid, exp_bank, exp_row,
                exp_sample, 4'(exp_events), trig_valid, trig_bank, trig_row, trig_sample);
-    if (!rst_n) return;
+    // a reset cycle shows the reset values, which a consumer samples at the release edge
+    if (!rst_n) begin
+      if (reset_steps > 0 &&
+          {trig_valid, ev_parity_err, ev_to_light, ev_heavy_window, ev_to_heavy} !== '0)
+        fail($sformatf("trig_valid %b, events %b in reset", trig_valid,
+                       {ev_parity_err, ev_to_light, ev_heavy_window, ev_to_heavy}));
+      reset_steps++;
+      return;
+    end
+    reset_steps = 0;
 
     // trigger, three cycles after its act
     if (trig_valid !== 1'(exp_valid)) begin
