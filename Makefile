@@ -76,7 +76,7 @@ formal:
 		grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log
 
 mutants:
-	MUTANT_JOBS=$(or $(MUTANT_JOBS),4) scripts/mutants.sh ci
+	MUTANT_JOBS=$(or $(MUTANT_JOBS),3) scripts/mutants.sh ci
 
 clean:
 	rm -rf $(BUILD)

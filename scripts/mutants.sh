@@ -11,7 +11,7 @@ JOBS=${MUTANT_JOBS:-2}
 TIMEOUT=${MUTANT_TIMEOUT:-300}
 RESULTS=${MUTANT_RESULTS:-build/results}
 # extra make variables for the mutant builds, which favour build time over simulation speed
-BUILD_VARS=${MUTANT_BUILD_VARS:-SUBCH_CFLAGS=-O0}
+BUILD_VARS=${MUTANT_BUILD_VARS:-SUBCH_CFLAGS=-O0 SUBCH_GROUPS=0}
 HEADER=$'id\tunit\tfile\tline\tkind\told\tnew\ttest'
 
 die() {
@@ -168,16 +168,28 @@ cmd_draw() {
   [ ${#picked[@]} -eq "$count" ] || echo "mutants: only ${#picked[@]} of $count lines in $unit" >&2
 }
 
+# the binary and plusargs of a test, as make would run it
+test_command() {
+  local test=$1 rtldir=$2 build=$3
+  # shellcheck disable=SC2086
+  make -n --no-print-directory BUILD="$build" RTLDIR="$rtldir" $BUILD_VARS "test-$test" 2>/dev/null |
+    grep 'scripts/run_test.sh' | sed 's/^.*scripts\/run_test.sh//' | tail -1
+}
+
+build_binary() {
+  local bin=$1 rtldir=$2 build=$3 log=$4
+  # shellcheck disable=SC2086
+  OBJCACHE=$PWD/scripts/objcache.sh MUTANT_OBJCACHE=$PWD/$WORK/objcache \
+    make --no-print-directory BUILD="$build" RTLDIR="$rtldir" JOBS=2 $BUILD_VARS "$bin" > "$log" 2>&1
+}
+
 # build one test against an rtl folder and run it, prints PASS, FAIL or NOBUILD
 build_and_run() {
   local test=$1 rtldir=$2 build=$3 log=$4 line bin args
-  # shellcheck disable=SC2086
-  line=$(make -n --no-print-directory BUILD="$build" RTLDIR="$rtldir" $BUILD_VARS "test-$test" 2>/dev/null |
-    grep 'scripts/run_test.sh' | sed 's/^.*scripts\/run_test.sh/scripts\/run_test.sh/' | tail -1)
+  line=$(test_command "$test" "$rtldir" "$build")
   [ -n "$line" ] || { echo NOTEST; return; }
-  read -r _ _ bin args <<< "$line"
-  # shellcheck disable=SC2086
-  if ! make --no-print-directory BUILD="$build" RTLDIR="$rtldir" JOBS=2 $BUILD_VARS "$bin" > "$log.build" 2>&1; then
+  read -r _ bin args <<< "$line"
+  if ! build_binary "$bin" "$rtldir" "$build" "$log.build"; then
     echo NOBUILD
     return
   fi
@@ -263,6 +275,88 @@ run_one() {
   printf '%s %s %s %s:%s %s\n' "$id" "$result" "$kind" "$file" "$line" "$test"
 }
 
+# a row's mutant against the rtl: eqy in the full and the reduced build, or a miter with the
+# row's own environment assumptions (dv/mutants/equiv/ID.sv) proved by sby
+cmd_prove() {
+  local id=$1 row file line old new dir top build defs files result=EQUIVALENT
+  row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$TABLE")
+  [ -n "$row" ] || die "no row $id"
+  IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
+  dir=$PWD/$WORK/prove/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
+    echo "$id GONE"
+    return 1
+  fi
+  NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$dir/$file" > "$dir/$file.tmp" &&
+    mv "$dir/$file.tmp" "$dir/$file"
+  top=$(basename "$file" .v)
+
+  if [ -f "dv/mutants/equiv/$id.sv" ]; then
+    sed "s/^module $top\b/module ${top}_mutant/" "$dir/$file" > "$dir/${top}_mutant.v"
+    cat > "$dir/$id.sby" << EOF
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I. --top ${id}_miter $id.sv $top.v ${top}_mutant.v
+prep -top ${id}_miter
+
+[files]
+$PWD/dv/mutants/equiv/$id.sv
+$PWD/$file
+$dir/${top}_mutant.v
+$PWD/rtl/lh_defs.vh
+EOF
+    if sby -f -d "$dir/sby" "$dir/$id.sby" > "$dir/sby.log" 2>&1 && grep -q "DONE (PASS, rc=0)" "$dir/sby.log"; then
+      echo "$id miter equivalent"
+    else
+      echo "$id miter not proved, see $dir/sby.log"
+      result=NOTPROVED
+    fi
+  else
+    files=$(grep -v '^#' rtl/lh_top.f | tr '\n' ' ')
+    for build in full reduced; do
+      defs=
+      [ $build = full ] || defs=-DLH_REDUCED
+      cat > "$dir/$build.eqy" << EOF
+[gold]
+read_slang -I$PWD/rtl $defs --top $top ${files//rtl\//$PWD/rtl/}
+prep -top $top
+
+[gate]
+read_slang -I$dir/rtl $defs --top $top ${files//rtl\//$dir/rtl/}
+prep -top $top
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy sby]
+use sby
+depth 5
+engine smtbmc yices
+EOF
+      # only a finished run that proves every partition counts
+      if eqy -f -j 2 -d "$dir/$build" "$dir/$build.eqy" > "$dir/$build.log" 2>&1 &&
+        grep -q "Successfully proved designs equivalent" "$dir/$build.log"; then
+        echo "$id $build equivalent"
+      else
+        echo "$id $build not proved, see $dir/$build.log"
+        result=NOTPROVED
+      fi
+    done
+  fi
+  echo "$result" > "$dir/result"
+  echo "$id $result"
+  [ $result = EQUIVALENT ]
+}
+
 cmd_run() {
   local ids=("$@")
   [ -f "$TABLE" ] || die "no $TABLE"
@@ -273,10 +367,19 @@ cmd_run() {
   rm -rf "$WORK/base"
 
   # baselines first, so parallel rows never build the same one
-  local test
-  for test in $(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE"; done |
-    tr ',' '\n' | sort -u); do
+  local test tests bin bins
+  tests=$(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE"; done |
+    tr ',' '\n' | sort -u)
+  for test in $tests; do
     echo "baseline $test $(baseline "$test")"
+  done
+
+  # a baseline taken from make test built nothing here, so the unmutated binaries are built
+  # once before the rows, which then find every unchanged object in the cache
+  bins=$(for test in $tests; do test_command "$test" rtl "$WORK/base/build"; done | awk '{ print $2 }' | sort -u)
+  for bin in $bins; do
+    build_binary "$bin" rtl "$WORK/base/build" "$WORK/base/$(basename "$(dirname "$bin")").build" ||
+      echo "mutants: unmutated $bin does not build" >&2
   done
   printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
 }
@@ -321,6 +424,10 @@ case ${1:-} in
   one)
     run_one "$2"
     ;;
+  prove)
+    [ $# -eq 2 ] || die "usage: prove ID"
+    cmd_prove "$2"
+    ;;
   ci) cmd_ci ;;
-  *) die "usage: $0 draw UNIT COUNT [TEST] | run [ID...] | ci" ;;
+  *) die "usage: $0 draw UNIT COUNT [TEST] | run [ID...] | prove ID | ci" ;;
 esac

@@ -7,9 +7,12 @@ SUBCH_CHK = $(wildcard dv/chk/lh_sched_chk.sv dv/chk/lh_bank_chk.sv dv/chk/lh_re
 SUBCH_SRC = dv/cmodel/lh_cmodel_mem.c dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv \
 	dv/tb/tb_lh_subch.sv $(SUBCH_CHK) $(SUBCH_RTL)
 
-# SUBCH_CFLAGS adds compiler flags, -O0 for the mutant runs to shorten the C++ compile
+# SUBCH_CFLAGS adds compiler flags, -O0 for the mutant runs to shorten the C++ compile.
+# SUBCH_GROUPS sets Verilator's output groups, 0 for the mutant runs so that every generated
+# file is compiled alone and the object cache can reuse all but the mutated ones.
 SUBCH_CFLAGS ?=
-$(eval $(call vtest,subch_random,tb_lh_subch,$(SUBCH_SRC),+mode=random +seed=31,$(if $(SUBCH_CFLAGS),-CFLAGS $(SUBCH_CFLAGS))))
+SUBCH_GROUPS ?=
+$(eval $(call vtest,subch_random,tb_lh_subch,$(SUBCH_SRC),+mode=random +seed=31,$(if $(SUBCH_CFLAGS),-CFLAGS $(SUBCH_CFLAGS)) $(if $(SUBCH_GROUPS),--output-groups $(SUBCH_GROUPS))))
 
 # subch_mode(name, plusargs): a mode that runs the binary of subch_random
 define subch_mode
