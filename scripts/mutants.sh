@@ -374,13 +374,13 @@ cmd_run() {
     echo "baseline $test $(baseline "$test")"
   done
 
-  # a baseline taken from make test built nothing here, so the unmutated binaries are built
-  # once before the rows, which then find every unchanged object in the cache
-  bins=$(for test in $tests; do test_command "$test" rtl "$WORK/base/build"; done | awk '{ print $2 }' | sort -u)
-  for bin in $bins; do
-    build_binary "$bin" rtl "$WORK/base/build" "$WORK/base/$(basename "$(dirname "$bin")").build" ||
-      echo "mutants: unmutated $bin does not build" >&2
-  done
+  # a baseline taken from make test built nothing here, so a binary that several rows build is
+  # built once unmutated before them, and the rows then find every unchanged object in the cache
+  bins=$(for id in "${ids[@]}"; do
+    test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE" | cut -d, -f1)
+    test_command "$test" rtl "$WORK/base/build" | awk '{ print $2 }'
+  done | sort | uniq -d)
+  [ -z "$bins" ] || printf '%s\n' $bins | xargs -P "$JOBS" -I{} "$0" warm {}
   printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
 }
 
@@ -423,6 +423,10 @@ case ${1:-} in
     ;;
   one)
     run_one "$2"
+    ;;
+  warm)
+    build_binary "$2" rtl "$(dirname "$(dirname "$2")")" "$WORK/base/$(basename "$2").warm.log" ||
+      echo "mutants: unmutated $2 does not build" >&2
     ;;
   prove)
     [ $# -eq 2 ] || die "usage: prove ID"
