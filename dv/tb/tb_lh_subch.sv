@@ -1459,6 +1459,8 @@ module tb_lh_subch;
       "act_rate": begin
         config_refresh(1, 1, 4, 4, 65535, 65535, 0);
         cfg_page_policy = 2'd2;
+        // about six times a passing run, so a stalled activate stream ends inside the mutant time-out
+        watchdog_limit = 40000;
       end
       default: ;
     endcase
