@@ -20,23 +20,28 @@ line      line number in that file
 kind      ``control`` or ``data``
 old       the whole line as drawn
 new       the whole line after the change
-test      test name, run as ``make test-NAME``
+test      test names, comma separated, run as ``make test-NAME``
 ========  ===================================================================
 
 The table is committed before any run. A row leaves it only when it does not
 build or its line is gone. When an edit above a row's line moves it, the row's
-line number is changed to follow the same text. Later draws only add rows, with new ids and on lines
-not yet in the table.
+line number is changed to follow the same text. Later draws only add rows, with
+new ids and on lines not yet in the table. A row may name several tests that
+share one build. They run in order until one fails, and a test written for a
+survivor is added to the end of its row.
 
 Drawing
 -------
 
 ``scripts/mutants.sh draw UNIT COUNT [TEST]`` draws COUNT lines of
 ``rtl/UNIT*.v`` for the test TEST (the unit name when omitted). Blank lines,
-comments, directives, port and net declarations, and ``begin``, ``end`` and
+comments, directives, module headers, parameter and port declarations, net
+declarations without an assignment, loop headers, and ``begin``, ``end`` and
 ``endmodule`` lines are never drawn, and neither are lines in an ```ifdef``
 branch that the simulation build does not compile. ``MUTANT_DEFINES`` lists
 the macros to treat as defined (``LH_REDUCED`` for a reduced-build test).
+Module headers are left out because their lines hold constants and move
+whenever a parameter is added.
 
 The candidate lines are shuffled by ``shuf`` with a random source made from the
 unit name alone, so a draw can be repeated. Lines are taken in that order. A
@@ -69,10 +74,10 @@ order  from              to
 non-blocking assignment by its text. A line is ``control`` when it holds an
 ``if``, ``case``, loop or ``?`` condition, or when it assigns a name that
 contains a control word (valid, ready, state, count, pointer, grant, pending
-and similar). Every other line is ``data``. A draw takes half of its rows from
-each kind and fills from the other kind when one runs out, so that the whole
-table stays about half control. The kind can be corrected by hand before the
-table is committed.
+and similar). Every other line is ``data``. A draw splits its rows between the
+kinds so that the whole table comes as close to half control as the draw
+allows, and fills from the other kind when one runs out. The kind can be
+corrected by hand before the table is committed.
 
 Running
 -------
@@ -80,19 +85,21 @@ Running
 ``scripts/mutants.sh run [ID...]`` runs the given rows, or every row. A
 mutated copy is first elaborated by slang as the whole design, and a mutant
 that slang rejects (an out-of-range select, for example) does not build, even
-where Verilator would accept it with a warning. Loop headers are never drawn
-for that reason. It first
-builds and runs each named test on the unchanged RTL, or takes the test's
-result from ``build/results`` when the RTL folder has no uncommitted change, as
-in CI, where ``make test`` runs first. A row whose test fails
-there is reported ``BASEFAIL``, because a kill would then mean nothing. Rows run
-two at a time (``MUTANT_JOBS``), and a simulation that runs past
-``MUTANT_TIMEOUT`` seconds (300) is stopped.
+where Verilator would accept it with a warning. It first builds and runs each
+named test on the unchanged RTL, or takes the test's result from
+``build/results`` when the RTL folder has no uncommitted change, as in CI,
+where ``make test`` runs first. A row whose test fails there is reported
+``BASEFAIL``, because a kill would then mean nothing. ``scripts/mutants.sh one
+ID`` runs a single row and reuses the baselines already in
+``build/mutants/base``. Rows run two at a time (``MUTANT_JOBS``, three under
+``make mutants``), and a simulation that runs past ``MUTANT_TIMEOUT`` seconds
+(300) is stopped.
 
 ==========  ============================================================  ========
 result      meaning                                                       CI
 ==========  ============================================================  ========
-KILLED      the test failed, including by its cycle watchdog              pass
+KILLED      the test failed, including by its cycle watchdog or a bound   pass
+            checker
 TIMEOUT     the simulation ran past the wall-clock limit, no kill         fail
 SURVIVED    the test passed                                               fail
 NOBUILD     the mutant is not legal Verilog or does not build, so the     note
@@ -108,12 +115,178 @@ that ``make -n test-NAME`` prints. It does not call ``scripts/run_test.sh``,
 which writes to ``build/NAME`` and ``build/results``. A test fragment in
 ``dv/mk`` must therefore name its RTL files as ``$(RTLDIR)/lh_xxx.v``.
 
+Mutant builds compile at ``-O0`` and go through ``scripts/objcache.sh``, which
+the Verilator makefile calls as its ``OBJCACHE``. An object whose compiler
+flags and preprocessed source match an earlier compile is copied from
+``build/mutants/objcache``. The subchannel testbench is built for mutants with
+every generated file in its own compile unit (``SUBCH_GROUPS=0``), so a
+subchannel mutant recompiles only the generated files that hold the mutated
+module. Other testbenches keep one compile unit per build job, and only the
+run-time library and the units without the mutated module are reused. When
+several rows build the same binary, it is first built once from the unchanged
+RTL, so the cache is full before the rows start.
+
+Equivalence
+-----------
+
+``scripts/mutants.sh prove ID`` checks a survivor for equivalence with the
+unchanged RTL. By default it runs eqy on the module of the mutated file, once
+in the full and once in the reduced build, with the ``sat`` strategy and
+``sby`` (smtbmc with yices) where ``sat`` cannot decide, such as on a memory.
+A row whose equivalence holds only under an assumption on the module's inputs
+has its own miter in ``dv/mutants/equiv/ID.sv``. The miter instantiates the
+module and its mutated copy (renamed with ``_mutant``), assumes the condition,
+asserts that every output matches from the first reset on, and is proved by
+sby with ``abc pdr``. Only a finished proof of every partition or of the miter
+counts, and anything else is reported ``NOTPROVED``.
+
+=====  ==========================================  ==========
+row    proof                                       result
+=====  ==========================================  ==========
+m016   eqy, full and reduced build                 equivalent
+m026   sby miter, no entry found while run is low  equivalent
+m030   eqy, full and reduced build                 equivalent
+=====  ==========================================  ==========
+
 CI
 --
 
 ``scripts/mutants.sh ci`` runs the rows of the units listed in
 ``dv/mutants/units.txt``, one unit name per line. A unit joins the list in the
-same change in which its own tests first pass. The command fails if a row is
-``SURVIVED`` without a waiver, or ``BASEFAIL`` or ``NOTEST``. A survivor gets a
-new test or is shown equivalent with eqy or mcy. At most two rows may be waived
-in ``dv/mutants/waivers.tsv``, which holds an id and a reason per line.
+same change in which its own tests first pass and every one of its rows is
+killed or waived. The command fails if a row is ``SURVIVED`` without a
+waiver, or ``TIMEOUT``, ``BASEFAIL`` or ``NOTEST``. A survivor gets a new test
+or is proved equivalent. At most two rows may be waived in
+``dv/mutants/waivers.tsv``, which holds an id and a reason per line, and a
+waiver is only given to a proved-equivalent or unkillable row. CI does not
+repeat the proofs.
+
+Results
+-------
+
+The rows were run on the committed RTL with ``scripts/mutants.sh run`` and
+``one``. A kill names the test that failed first and what stopped it. Bound
+checkers are those of ``dv/chk``, compiled into the test.
+
+=====  =========  =======  ==========  ==================================================
+id     unit       kind     result      test and cause
+=====  =========  =======  ==========  ==================================================
+m001   lh_map     data     not rerun   runs in CI with ``lh_map_reduced``
+m003   lh_csr     control  not rerun   runs in CI with ``lh_csr``
+m005   lh_csr     control  not rerun   runs in CI with ``lh_csr``
+m007   lh_ecc     data     not rerun   runs in CI with ``lh_ecc``
+m008   lh_map     control  not rerun   runs in CI with ``lh_map_full``
+m009   lh_ecc     control  not rerun   runs in CI with ``lh_ecc``
+m010   lh_axi     data     not rerun   runs in CI with ``lh_axi_bursts``
+m011   lh_axi     control  not rerun   runs in CI with ``lh_axi_bursts``
+m012   lh_axi     control  not rerun   runs in CI with ``lh_axi_bursts``
+m013   lh_axi     control  not rerun   runs in CI with ``lh_axi_bursts``
+m014   lh_axi     data     not rerun   runs in CI with ``lh_axi_bursts``
+m015   lh_bank    data     KILLED      ``subch_act_rate``, cycle watchdog
+                                       (``subch_closes`` passes)
+m016   lh_bank    control  SURVIVED    equivalent (eqy), waived
+m017   lh_bank    control  KILLED      ``subch_act_rate``, activate rate below
+                                       the ideal (``subch_closes`` passes)
+m018   lh_ref     control  KILLED      ``subch_ref_ab``, ``a_sb_bank_idle`` of
+                                       ``lh_ref_chk`` (``subch_ref_sb`` passes)
+m019   lh_ref     data     KILLED      ``subch_ref_idle``, ``a_due_pull_ok`` of
+                                       ``lh_ref_chk`` (``subch_ref_sb`` passes)
+m020   lh_phy     control  KILLED      ``subch_phy_err``, ``a_init_done`` of
+                                       ``lh_phy_chk``
+m021   lh_phy     data     KILLED      ``subch_phy_err``, ``a_event_cause`` of
+                                       ``lh_phy_chk``
+m022   lh_sched   control  KILLED      ``subch_random``, merge line ownership
+                                       check of ``lh_sched_chk``
+m023   lh_sched   data     KILLED      ``subch_random``, merge line ownership
+                                       check of ``lh_sched_chk``
+m024   lh_sched   data     KILLED      ``subch_random``, cycle watchdog
+m025   lh_sched   control  KILLED      ``subch_random``, CAS without its row
+                                       open in ``lh_sched_chk``
+m026   lh_sched   control  SURVIVED    equivalent under an assumption (sby
+                                       miter), not waived
+m027   lh_rh      data     KILLED      ``lh_rh_random``, event outputs against
+                                       the C model
+m028   lh_rh      data     KILLED      ``lh_rh_random``, trigger against the C
+                                       model
+m029   lh_rh      data     KILLED      ``lh_rh_random``, outputs in reset
+m030   lh_rh      data     SURVIVED    equivalent (eqy), waived
+m031   lh_mit     data     not run     top-level tracker tests fail without it
+m032   lh_mit     control  not run     top-level tracker tests fail without it
+m033   lh_mit     data     not run     top-level tracker tests fail without it
+=====  =========  =======  ==========  ==================================================
+
+m016 turns ``RANKS > 1`` into ``RANKS >= 1`` in the local parameter
+``OTHER_RANK``. The parameter is read only in the ``RANKS > 1`` branch of a
+constant condition, so both builds elaborate to the same logic, and eqy proves
+the module equivalent in the full and in the reduced build.
+
+m026 makes the read-mode run counter of ``lh_sched_col`` count a cycle in which
+a demand read or a merge read is found but not both. While the subchannel runs,
+such a cycle always issues a column command and is counted in either case, so
+the outputs can only differ after a cycle in which ``run`` is low while a queue
+holds an entry. The queues take no entry while ``run`` is low, and ``run``
+(init done) is never described as falling again without a reset. The miter in
+``dv/mutants/equiv/m026.sv`` assumes that no entry is found while ``run`` is
+low, and sby proves the outputs equal under it. Without the assumption the
+outputs differ in the third cycle. A test could only tell the two apart by
+dropping init done in mid-traffic and checking the exact cycle of a mode
+change, which the specification leaves open, because it bounds a mode run
+only from above.
+
+m030 changes the reduction that feeds ``inputs_unused``, a net without a load
+that only marks unused inputs for lint, and eqy proves the module equivalent in
+the full and in the reduced build.
+
+m029 sets ``d_heavy_window_reg`` to 1 in reset, so ``ev_heavy_window`` is high
+during reset and is seen by the register block at the edge that ends it. The
+tracker tests compared outputs only outside reset and passed. They now also
+check that the trigger and event outputs hold their reset values during reset,
+which kills it.
+
+m019 makes a refresh due whenever the subchannel runs. ``subch_ref_sb`` keeps
+every bank busy until the end of the run, so the refresh pull-in never goes
+past its bound there. ``subch_ref_idle`` runs twelve intervals without traffic
+with a pull-in bound of three, and the refresh counts of every refresh test are
+now checked against the pull-in bound as well as the postponement bound.
+
+m018 sets the same-bank refresh index to 3 outside same-bank mode. The command
+word ignores the index there, so the PHY ports do not change, but the bound
+checker of ``lh_ref`` requires the index to be 0 outside same-bank mode, and
+``subch_ref_ab`` runs in that mode.
+
+The rows of ``lh_mit`` (m031 to m033) were drawn and committed but not run.
+Their tests are the top-level tracker tests, which fail without a mutant and
+are listed in ``dv/known_issues.txt``, so every row would end ``BASEFAIL``.
+
+CI time
+-------
+
+CI runs the rows of lh_map, lh_csr, lh_ecc, lh_axi, lh_ref, lh_phy, lh_bank and
+lh_rh. The rows of lh_sched are all killed except m026, which is the third
+equivalent row and cannot be waived while m016 and m030 hold the two waivers,
+so lh_sched stays out of CI. The rows of lh_mit wait for the top-level tracker
+tests.
+
+The time added by lh_ref, lh_phy, lh_bank and lh_rh was measured with
+``MUTANT_JOBS=1 scripts/mutants.sh run`` on their eleven rows, on the shared
+machine at a load average of about 16 and with an empty object cache.
+
+=======================================  ================
+step                                     time
+=======================================  ================
+unmutated subchannel build               4 min
+unmutated tracker build                  1 min
+subchannel row, verilation to result     95 s to 130 s
+subchannel row with an activate-rate     231 s and 433 s
+kill (m017, m015)
+tracker row                              19 s to 29 s
+eleven rows with baselines, in all       1723 s
+=======================================  ================
+
+m015 and m017 spent most of their time in ``subch_act_rate``, which then ran
+to a watchdog of 200,000 cycles. That test now stops at 40,000 cycles, about
+six times a passing run, which takes roughly three minutes off each. With three
+rows at a time under ``make mutants`` the four units add about ten minutes on
+such a load, which makes it unlikely that CI as a whole stays within its 20
+minutes. The whole of ``make mutants`` and of CI was not run.
+

@@ -155,25 +155,18 @@ Other known weaknesses and gaps:
 - A victim PRE after a mitigation ACT comes from the scheduler's closing
   logic, which can add up to about three cycles per victim over the
   specification's mitigation bound when `T_RAS` is below 3.
-- The mutant rows of lh_bank, lh_ref, lh_phy and lh_sched are drawn in
-  `dv/mutants/table.tsv` but not run in CI. Each needs its own build of the
-  subchannel testbench (about 7 minutes at -O0 on a loaded machine), after
-  which all subchannel modes that a row names run on that build in seconds.
-  m015 and m017, which only slow activates down, survive `subch_closes` and
-  are killed by `subch_act_rate`. m018 survives `subch_ref_sb` and is
-  equivalent by reading (its bank index is only read in same-bank mode).
-  m019, which makes a refresh due whenever the subchannel runs, survives
-  `subch_ref_sb` and needs a test of the pull-in bound. By reading, m016 is
-  equivalent (a condition that both builds evaluate alike) and m026 is
-  equivalent once the scheduler runs. The rows of lh_phy and the other rows of
-  lh_sched have not been run.
+- Three mutant rows are equivalent to the RTL: m016 and m030 unconditionally
+  (eqy), and m026 only while init done does not fall without a reset (a miter
+  proved by sby). Two waivers are allowed, so m016 and m030 are waived and
+  lh_sched, whose rows are otherwise all killed, does not run its mutants in
+  CI. The lh_mit rows are drawn but not run, because the top-level tracker
+  tests fail without a mutant. See `doc/verification_mutants.rst`.
 - No synthesis or static timing has been run. The longest expected paths are
   the scheduler's pick (issue-register masks, 64-entry readiness select and
   age order, now also the mitigation hold), tracker stage C, and the W path
   of a port (WREADY to the per-transaction counters). `rd_phy_err` has a short
   combinational path from `m_phy_rdata_valid`.
-- Coverage, `make synth` and `make pnr` are not written yet. The mutants of
-  lh_rh and lh_mit are not drawn yet.
+- Coverage, `make synth` and `make pnr` are not written yet.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
