@@ -218,7 +218,9 @@ run_tests() {
 
 # the unmutated rtl must pass the test, or a kill means nothing
 baseline() {
-  local test=$1 dir=$WORK/base/$test result
+  # dir is set apart, because a local list expands every word before it assigns test
+  local test=$1 dir result
+  dir=$WORK/base/$test
   if [ -f "$dir/result" ]; then
     cat "$dir/result"
     return
