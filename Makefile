@@ -90,7 +90,7 @@ synth:
 	syn/synth.sh
 
 mutants:
-	MUTANT_JOBS=$(or $(MUTANT_JOBS),4) scripts/mutants.sh ci
+	MUTANT_JOBS=$(or $(MUTANT_JOBS),3) scripts/mutants.sh ci
 
 clean:
 	rm -rf $(BUILD)
