@@ -4,7 +4,8 @@ module lh_mit #(
     parameter RANKS = `LH_RANKS,
     parameter BANKS = `LH_RANKS * `LH_BANKS,
     parameter BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2,
-    parameter DEPTH = `LH_MIT_DEPTH
+    parameter DEPTH = `LH_MIT_DEPTH,
+    parameter ROW_W = `LH_ROW_W
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -12,7 +13,7 @@ module lh_mit #(
     input  wire [           1:0] cfg_radius,
     input  wire                  trig_valid,
     input  wire [BANK_IDX_W-1:0] trig_bank,
-    input  wire [ `LH_ROW_W-1:0] trig_row,
+    input  wire [     ROW_W-1:0] trig_row,
     input  wire                  trig_widen,
     input  wire                  trig_sample,
     input  wire [           1:0] trig_port,
@@ -34,7 +35,6 @@ module lh_mit #(
     output wire                  idle
 );
 
-  localparam ROW_W = `LH_ROW_W;
   localparam NEXT_W = ROW_W + 1;
   localparam COUNT_W = 3;
   localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH;

@@ -2,13 +2,18 @@
 
 module lh_rh #(
     parameter RANKS = `LH_RANKS,
-    parameter BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2
+    parameter BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2,
+    parameter SB_W = `LH_SB_W,
+    parameter ROW_W = `LH_ROW_W,
+    parameter ENTRIES = 24,
+    parameter TAG_W = 14,
+    parameter COUNT_W = 13
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire [           4:0] cfg_row_bits,
-    input  wire [          12:0] cfg_rh_t,
-    input  wire [          12:0] cfg_rh_l,
+    input  wire [   COUNT_W-1:0] cfg_rh_t,
+    input  wire [   COUNT_W-1:0] cfg_rh_l,
     input  wire [          15:0] cfg_rh_prob,
     input  wire [          31:0] cfg_rh_seed,
     input  wire                  lfsr_load,
@@ -22,7 +27,7 @@ module lh_rh #(
     input  wire [           1:0] act_port,
     output wire                  trig_valid,
     output wire [BANK_IDX_W-1:0] trig_bank,
-    output wire [ `LH_ROW_W-1:0] trig_row,
+    output wire [     ROW_W-1:0] trig_row,
     output wire                  trig_widen,
     output wire                  trig_sample,
     output wire [           1:0] trig_port,
@@ -34,11 +39,10 @@ module lh_rh #(
 );
 
   localparam RANK_W = (RANKS > 1) ? 1 : 0;
-  localparam SB_IDX_W = BANK_IDX_W + `LH_SB_W;
+  localparam SB_IDX_W = BANK_IDX_W + SB_W;
   localparam SUBBANKS = 1 << SB_IDX_W;
-  localparam WORD_W = 688;
-  localparam W_PARITY = 687;
-  localparam TAG_W = 14;
+  localparam WORD_W = ENTRIES * (TAG_W + COUNT_W + 1) + COUNT_W + 3;
+  localparam W_PARITY = WORD_W - 1;
   localparam PROB_W = 16;
   localparam LFSR_W = 32;
 
@@ -55,24 +59,25 @@ module lh_rh #(
   // stage A: sub-bank index and ram read
   wire [  SB_IDX_W-1:0] a_sb;
   wire [BANK_IDX_W-1:0] a_bank;
+  wire [`LH_BGF_W+`LH_BANK_W-1:0] a_bank_wide;
+
+  assign a_bank_wide = {act_addr[`LH_A_BG+:`LH_BGF_W], act_addr[`LH_A_BANK+:`LH_BANK_W]};
 
   generate
     if (RANKS > 1) begin : g_two_ranks
-      assign a_bank = {
-        act_addr[`LH_A_RANK], act_addr[`LH_A_BG+:`LH_BG_BITS], act_addr[`LH_A_BANK+:`LH_BANK_W]
-      };
+      assign a_bank = {act_addr[`LH_A_RANK], a_bank_wide[BANK_IDX_W-2:0]};
     end else begin : g_one_rank
-      assign a_bank = {act_addr[`LH_A_BG+:`LH_BG_BITS], act_addr[`LH_A_BANK+:`LH_BANK_W]};
+      assign a_bank = a_bank_wide[BANK_IDX_W-1:0];
     end
   endgenerate
 
-  assign a_sb = {a_bank, act_addr[`LH_A_SB+:`LH_SB_W]};
+  assign a_sb = {a_bank, act_addr[`LH_A_SB+:SB_W]};
 
-  // the tag is the row's low 14 bits whatever ROW_BITS is, because for short rows the
+  // the tag is the row's low TAG_W bits whatever ROW_BITS is, because for short rows the
   // sub-bank bits fall inside it and are equal for every row of the sub-bank
   wire inputs_unused;
 
-  assign inputs_unused = ^{cfg_row_bits, act_addr};
+  assign inputs_unused = ^{cfg_row_bits, act_addr, a_bank_wide};
 
   wire [WORD_W-1:0] ram_rd_data;
   wire              ram_wr_en;
@@ -80,13 +85,13 @@ module lh_rh #(
 
   reg               b_valid_reg;
   reg [SB_IDX_W-1:0] b_sb_reg;
-  reg [`LH_ROW_W-1:0] b_row_reg;
+  reg [ROW_W-1:0]   b_row_reg;
   reg               b_mit_reg;
   reg [1:0]         b_port_reg;
 
   reg               c_valid_reg;
   reg [SB_IDX_W-1:0] c_sb_reg;
-  reg [`LH_ROW_W-1:0] c_row_reg;
+  reg [ROW_W-1:0]   c_row_reg;
   reg               c_mit_reg;
   reg [1:0]         c_port_reg;
   reg [WORD_W-1:0]  c_word_reg;
@@ -95,7 +100,7 @@ module lh_rh #(
 
   reg               d_valid_reg;
   reg [SB_IDX_W-1:0] d_sb_reg;
-  reg [`LH_ROW_W-1:0] d_row_reg;
+  reg [ROW_W-1:0]   d_row_reg;
   reg               d_mit_reg;
   reg [1:0]         d_port_reg;
   reg [WORD_W-1:0]  d_word_reg;
@@ -121,7 +126,7 @@ module lh_rh #(
   always @(posedge clk) begin
     if (act_valid) begin
       b_sb_reg   <= a_sb;
-      b_row_reg  <= act_addr[`LH_A_ROW+:`LH_ROW_W];
+      b_row_reg  <= act_addr[`LH_A_ROW+:ROW_W];
       b_mit_reg  <= act_mit;
       b_port_reg <= act_port;
     end
@@ -226,7 +231,12 @@ module lh_rh #(
   wire              c_to_light;
   wire              c_parity_err;
 
-  lh_rh_update u_update (
+  lh_rh_update #(
+      .ENTRIES(ENTRIES),
+      .TAG_W(TAG_W),
+      .COUNT_W(COUNT_W),
+      .WORD_W(WORD_W)
+  ) u_update (
       .word(c_word),
       .ram_word(c_word_reg),
       .check(c_check),
@@ -289,7 +299,7 @@ module lh_rh #(
       d_to_light_reg     <= 1'b0;
       d_parity_err_reg   <= 1'b0;
       d_sb_reg           <= {SB_IDX_W{1'b0}};
-      d_row_reg          <= {`LH_ROW_W{1'b0}};
+      d_row_reg          <= {ROW_W{1'b0}};
       d_mit_reg          <= 1'b0;
       d_port_reg         <= 2'd0;
     end else begin
@@ -373,7 +383,7 @@ module lh_rh #(
 
   // outputs
   assign trig_valid = d_trig_reg;
-  assign trig_bank = d_sb_reg[SB_IDX_W-1:`LH_SB_W];
+  assign trig_bank = d_sb_reg[SB_IDX_W-1:SB_W];
   assign trig_row = d_row_reg;
   assign trig_widen = d_mit_reg;
   assign trig_sample = d_sample_reg;

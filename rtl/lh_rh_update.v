@@ -1,33 +1,34 @@
-module lh_rh_update (
-    input  wire [687:0] word,
-    input  wire [687:0] ram_word,
-    input  wire         check,
-    input  wire [  1:0] state,
-    input  wire [  1:0] age,
-    input  wire [ 13:0] tag,
-    input  wire [ 12:0] cfg_rh_t,
-    input  wire [ 12:0] cfg_rh_l,
-    output wire [687:0] word_next,
-    output wire [  1:0] mode_next,
-    output wire         count_trig,
-    output wire         ev_to_heavy,
-    output wire         ev_heavy_window,
-    output wire         ev_to_light,
-    output wire         ev_parity_err
+module lh_rh_update #(
+    parameter ENTRIES = 24,
+    parameter TAG_W = 14,
+    parameter COUNT_W = 13,
+    parameter WORD_W = ENTRIES * (TAG_W + COUNT_W + 1) + COUNT_W + 3
+) (
+    input  wire [ WORD_W-1:0] word,
+    input  wire [ WORD_W-1:0] ram_word,
+    input  wire               check,
+    input  wire [        1:0] state,
+    input  wire [        1:0] age,
+    input  wire [  TAG_W-1:0] tag,
+    input  wire [COUNT_W-1:0] cfg_rh_t,
+    input  wire [COUNT_W-1:0] cfg_rh_l,
+    output wire [ WORD_W-1:0] word_next,
+    output wire [        1:0] mode_next,
+    output wire               count_trig,
+    output wire               ev_to_heavy,
+    output wire               ev_heavy_window,
+    output wire               ev_to_light,
+    output wire               ev_parity_err
 );
 
   // word layout
-  localparam ENTRIES = 24;
-  localparam TAG_W = 14;
-  localparam COUNT_W = 13;
-  localparam ENTRY_W = 28;
+  localparam ENTRY_W = TAG_W + COUNT_W + 1;
   localparam E_TAG = 0;
-  localparam E_COUNT = 14;
-  localparam E_PARITY = 27;
-  localparam W_S = 672;
-  localparam W_MODE = 685;
-  localparam W_PARITY = 687;
-  localparam WORD_W = 688;
+  localparam E_COUNT = TAG_W;
+  localparam E_PARITY = TAG_W + COUNT_W;
+  localparam W_S = ENTRIES * ENTRY_W;
+  localparam W_MODE = W_S + COUNT_W;
+  localparam W_PARITY = W_MODE + 2;
   localparam THR_W = COUNT_W + 1;
 
   localparam [1:0] MODE_LIGHT = 2'd0;
