@@ -1,0 +1,256 @@
+`include "lh_defs.vh"
+
+module lh_rh_formal (
+    input wire       clk,
+    input wire       act_valid,
+    input wire       act_sb,
+    input wire [3:0] act_row,
+    input wire       act_mit,
+    input wire [1:0] act_port,
+    input wire [3:0] cfg_l,
+    input wire [15:0] cfg_prob,
+    input wire [31:0] cfg_seed,
+    input wire       fail_closed,
+    input wire       clear_all,
+    input wire       window_tick,
+    input wire       inject_parity
+);
+
+  localparam ENTRIES = 4;
+  localparam TAG_W = 4;
+  localparam COUNT_W = 4;
+  localparam ROW_W = 4;
+  localparam ENTRY_W = TAG_W + COUNT_W + 1;
+  localparam WORD_W = ENTRIES * ENTRY_W + COUNT_W + 3;
+  localparam W_S = ENTRIES * ENTRY_W;
+  localparam W_MODE = W_S + COUNT_W;
+  localparam [COUNT_W-1:0] T = 4'd8;
+
+  localparam [1:0] LIGHT = 2'd0;
+  localparam [1:0] HEAVY = 2'd1;
+  localparam [1:0] OVERLAP = 2'd2;
+  localparam [1:0] STATE_WORD = 2'd0;
+  localparam [1:0] STATE_FRESH_LIGHT = 2'd1;
+
+  reg rst_n = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  // environment
+  always @* begin
+    assume (cfg_l >= 4'd1 && cfg_l <= T / 2);
+  end
+
+  // two sub-banks of bank 0, the ACT's row in the row field
+  reg [`LH_A_W-1:0] act_addr;
+
+  always @* begin
+    act_addr = {`LH_A_W{1'b0}};
+    act_addr[`LH_A_SB] = act_sb;
+    act_addr[`LH_A_ROW+:ROW_W] = act_row;
+  end
+
+  wire                trig_valid;
+  wire                trig_bank;
+  wire [   ROW_W-1:0] trig_row;
+  wire                trig_widen;
+  wire                trig_sample;
+  wire [         1:0] trig_port;
+  wire                ev_to_heavy;
+  wire                ev_heavy_window;
+  wire                ev_to_light;
+  wire                ev_parity_err;
+  wire                idle;
+
+  // the seed is loaded in every cycle, so the sample decision is free
+  lh_rh #(
+      .RANKS(1),
+      .BANK_IDX_W(1),
+      .SB_W(1),
+      .ROW_W(ROW_W),
+      .ENTRIES(ENTRIES),
+      .TAG_W(TAG_W),
+      .COUNT_W(COUNT_W)
+  ) u_rh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_row_bits(5'd5),
+      .cfg_rh_t(T),
+      .cfg_rh_l(cfg_l),
+      .cfg_rh_prob(cfg_prob),
+      .cfg_rh_seed(cfg_seed),
+      .lfsr_load(1'b1),
+      .fail_closed(fail_closed),
+      .clear_all(clear_all),
+      .window_tick(window_tick),
+      .inject_parity(inject_parity),
+      .act_valid(act_valid),
+      .act_addr(act_addr),
+      .act_mit(act_mit),
+      .act_port(act_port),
+      .trig_valid(trig_valid),
+      .trig_bank(trig_bank),
+      .trig_row(trig_row),
+      .trig_widen(trig_widen),
+      .trig_sample(trig_sample),
+      .trig_port(trig_port),
+      .ev_to_heavy(ev_to_heavy),
+      .ev_heavy_window(ev_heavy_window),
+      .ev_to_light(ev_to_light),
+      .ev_parity_err(ev_parity_err),
+      .idle(idle)
+  );
+
+  // watched row, any row of either sub-bank, fixed for the run
+  reg           watch_sb;
+  reg [ROW_W-1:0] watch_row;
+
+  always @(posedge clk) begin
+    watch_sb  <= watch_sb;
+    watch_row <= watch_row;
+  end
+
+  // ACTs two cycles back are in stage C
+  reg [1:0] valid_hist;
+  reg       sb_hist   [0:1];
+  reg [3:0] row_hist  [0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_hist <= 2'b00;
+    end else begin
+      valid_hist <= {valid_hist[0], act_valid};
+    end
+    sb_hist[0]  <= act_sb;
+    sb_hist[1]  <= sb_hist[0];
+    row_hist[0] <= act_row;
+    row_hist[1] <= row_hist[0];
+  end
+
+  wire watch_act = valid_hist[1] && (sb_hist[1] == watch_sb) && (row_hist[1] == watch_row);
+  wire count_trig = u_rh.c_valid_reg && u_rh.c_count_trig;
+
+  // ACTs to the watched row since its last count trigger, in this window and the one before
+  reg [3:0] acts_reg;
+  reg [3:0] acts_prev_reg;
+  reg [3:0] acts_after;
+
+  always @* begin
+    acts_after = acts_reg;
+    if (watch_act) begin
+      acts_after = (acts_reg == 4'hf) ? acts_reg : acts_reg + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acts_reg      <= 4'd0;
+      acts_prev_reg <= 4'd0;
+    end else if (watch_act && count_trig) begin
+      acts_reg      <= 4'd0;
+      acts_prev_reg <= 4'd0;
+    end else if (window_tick) begin
+      acts_reg      <= 4'd0;
+      acts_prev_reg <= acts_after;
+    end else begin
+      acts_reg <= acts_after;
+    end
+  end
+
+  // newest view of the watched sub-bank: the stage D word, else the ram word
+  wire [1:0] watch_index = {1'b0, watch_sb};
+  wire [WORD_W-1:0] ram_word = u_rh.u_ram.mem_reg[watch_index];
+  wire d_here = u_rh.d_valid_reg && (u_rh.d_sb_reg == watch_index);
+  wire [WORD_W-1:0] newest = d_here ? u_rh.d_word_reg : ram_word;
+  wire [1:0] state = u_rh.state_all[2*watch_index+:2];
+  wire [1:0] age = u_rh.age_all[2*watch_index+:2];
+  wire [1:0] word_mode = newest[W_MODE+:2];
+  wire [COUNT_W-1:0] spill = newest[W_S+:COUNT_W];
+
+  reg [1:0] mode_base;
+  reg [1:0] mode;
+
+  always @* begin
+    if (state == STATE_WORD) mode_base = word_mode;
+    else if (state == STATE_FRESH_LIGHT) mode_base = LIGHT;
+    else mode_base = HEAVY;
+
+    if (age == 2'd0) mode = mode_base;
+    else if (age == 2'd1) mode = (mode_base == HEAVY) ? OVERLAP : LIGHT;
+    else mode = LIGHT;
+  end
+
+  // count plus S of the watched row, or S when it has no entry
+  reg [4:0] estimate;
+  reg [2:0] holders;
+  integer e;
+
+  always @* begin
+    estimate = {1'b0, spill};
+    holders  = 3'd0;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if ((newest[e*ENTRY_W+TAG_W+:COUNT_W] != 4'd0) && (newest[e*ENTRY_W+:TAG_W] == watch_row)) begin
+        estimate = estimate + {1'b0, newest[e*ENTRY_W+TAG_W+:COUNT_W]};
+        holders  = holders + 3'd1;
+      end
+    end
+  end
+
+  wire table_live = (state == STATE_WORD) && (age == 2'd0);
+  wire counting = (mode == LIGHT) || (mode == OVERLAP);
+  wire [4:0] acts_total = {1'b0, acts_reg} + {1'b0, acts_prev_reg};
+
+  // protection
+  a_protected :
+  assert property (@(posedge clk) !rst_n || !counting || acts_reg < T);
+
+  a_protected_two_windows :
+  assert property (@(posedge clk) !rst_n || (mode != LIGHT) || acts_total < {T, 1'b0});
+
+  // strengthening invariants
+  a_counted :
+  assert property (@(posedge clk) !rst_n || !(counting && table_live) || {1'b0, acts_reg} <= estimate);
+
+  a_estimate_below_t :
+  assert property (@(posedge clk) !rst_n || !(table_live && word_mode != HEAVY) || estimate < {1'b0, T});
+
+  a_holders :
+  assert property (@(posedge clk) !rst_n || (state != STATE_WORD) || holders <= 3'd1);
+
+  a_state_legal :
+  assert property (@(posedge clk) !rst_n || (state != 2'd3 && age != 2'd3));
+
+  a_mode_legal :
+  assert property (@(posedge clk) !rst_n || (state != STATE_WORD) || word_mode != 2'd3);
+
+  a_fresh_light :
+  assert property (@(posedge clk) !rst_n || (state != STATE_FRESH_LIGHT) || acts_total == 5'd0);
+
+  a_aged :
+  assert property (@(posedge clk) !rst_n || (age == 2'd0) || acts_reg == 4'd0);
+
+  a_aged_twice :
+  assert property (@(posedge clk) !rst_n || (age != 2'd2) || acts_prev_reg == 4'd0);
+
+  a_light_prev :
+  assert property (@(posedge clk) !rst_n || (mode != LIGHT) || acts_prev_reg < T);
+
+  // a count trigger decided in stage C is on the port in the next cycle
+  reg count_trig_reg;
+
+  always @(posedge clk) begin
+    count_trig_reg <= rst_n && count_trig;
+  end
+
+  a_trig_port :
+  assert property (@(posedge clk) !rst_n || (trig_valid && !trig_sample) == count_trig_reg);
+
+  c_count_trigger :
+  cover property (@(posedge clk) rst_n && watch_act && count_trig && (mode == LIGHT));
+
+  c_two_windows :
+  cover property (@(posedge clk) rst_n && (mode == LIGHT) && acts_total == {1'b0, T} + 5'd6);
+
+endmodule
