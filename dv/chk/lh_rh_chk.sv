@@ -4,11 +4,16 @@ module lh_rh_chk #(
     parameter int RANKS = `LH_RANKS,
     parameter int BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2,
     parameter int SB_IDX_W = BANK_IDX_W + `LH_SB_W,
-    parameter int WORD_W = 688
+    parameter int WORD_W = 688,
+    parameter int ENTRIES = 24,
+    parameter int TAG_W = 14,
+    parameter int COUNT_W = 13
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  clear_all,
+    input logic [ COUNT_W-1:0]   cfg_rh_t,
+    input logic [   RANKS-1:0]   window_tick,
     input logic                  act_valid,
     input logic [ `LH_A_W-1:0]   act_addr,
     input logic                  act_mit,
@@ -35,6 +40,10 @@ module lh_rh_chk #(
     input logic                  c_check,
     input logic [           1:0] c_state,
     input logic [    WORD_W-1:0] c_word_next,
+    input logic [           1:0] c_age,
+    input logic [ `LH_ROW_W-1:0] c_row_reg,
+    input logic [           1:0] c_mode_next,
+    input logic                  c_count_trig,
     input logic                  c_parity_err,
     input logic                  d_valid_reg,
     input logic [  SB_IDX_W-1:0] d_sb_reg,
@@ -159,6 +168,109 @@ module lh_rh_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    idle == !(act_valid || b_valid_reg || c_valid_reg || d_valid_reg));
 
+  // protection, as proved on the small tracker: ACTs to each row since its last count
+  // trigger, counted in this window and the one before, checked at every update
+  localparam int ENTRY_W = TAG_W + COUNT_W + 1;
+  localparam int W_S = ENTRIES * ENTRY_W;
+  localparam int W_MODE = W_S + COUNT_W;
+  localparam logic [1:0] STATE_FRESH_LIGHT = 2'd1;
+  localparam logic [1:0] MODE_LIGHT = 2'd0;
+  localparam logic [1:0] MODE_HEAVY = 2'd1;
+  localparam logic [1:0] MODE_OVERLAP = 2'd2;
+
+  longint unsigned acts[longint unsigned];
+  longint unsigned acts_prev[longint unsigned];
+  longint unsigned row_key;
+  longint unsigned acts_before;
+  longint unsigned acts_after;
+  longint unsigned acts_earlier;
+  longint unsigned estimate;
+  int holders;
+  logic counting;
+
+  function automatic int key_rank(longint unsigned key);
+    return (RANKS > 1) ? int'((key >> (TAG_W + SB_IDX_W - 1)) & 1) : 0;
+  endfunction
+
+  always_comb begin
+    row_key = (longint'(c_sb_reg) << TAG_W) | longint'(c_row_reg[TAG_W-1:0]);
+    acts_before = acts.exists(row_key) ? acts[row_key] : 0;
+    acts_earlier = acts_prev.exists(row_key) ? acts_prev[row_key] : 0;
+    acts_after = c_count_trig ? 0 : acts_before + 1;
+    estimate = longint'(c_word_next[W_S+:COUNT_W]);
+    holders = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if ((c_word_next[e*ENTRY_W+TAG_W+:COUNT_W] != '0) &&
+          (c_word_next[e*ENTRY_W+:TAG_W] == c_row_reg[TAG_W-1:0])) begin
+        estimate += longint'(c_word_next[e*ENTRY_W+TAG_W+:COUNT_W]);
+        holders++;
+      end
+    end
+    counting = (c_mode_next == MODE_LIGHT) || (c_mode_next == MODE_OVERLAP);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acts.delete();
+      acts_prev.delete();
+    end else begin
+      if (c_valid_reg) begin
+        acts[row_key] = acts_after;
+        if (c_count_trig) acts_prev[row_key] = 0;
+      end
+      for (int r = 0; r < RANKS; r++) begin
+        if (window_tick[r]) begin
+          foreach (acts_prev[k]) if (key_rank(k) == r) acts_prev[k] = 0;
+          foreach (acts[k]) begin
+            if (key_rank(k) == r) begin
+              acts_prev[k] = acts[k];
+              acts[k] = 0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_protected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg && counting |-> acts_after < longint'(cfg_rh_t));
+  a_protected_two_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg && (c_mode_next == MODE_LIGHT) |->
+                   acts_after + (c_count_trig ? 0 : acts_earlier) < 2 * longint'(cfg_rh_t));
+  a_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg && counting |-> acts_after <= estimate);
+  a_estimate_below_t :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg && (c_mode_next != MODE_HEAVY) |-> estimate < longint'(cfg_rh_t));
+  a_holders :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid_reg |-> holders <= 1);
+  a_mode_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg |-> c_word_next[W_MODE+:2] != 2'd3);
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg |-> c_state != 2'd3 && c_age != 2'd3);
+  a_fresh_light :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg && (c_state == STATE_FRESH_LIGHT) |-> acts_before == 0 && acts_earlier == 0);
+  a_aged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg && (c_age != 2'd0) |-> acts_before == 0);
+  a_aged_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg && (c_age == 2'd2) |-> acts_earlier == 0);
+  a_light_prev :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg && (c_mode_next == MODE_LIGHT) |->
+                   (c_count_trig ? 0 : acts_earlier) < longint'(cfg_rh_t));
+
+  c_protected_reach :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  c_valid_reg && counting && c_count_trig && acts_before + 1 == longint'(cfg_rh_t));
+
   c_fwd_d_to_c :
   cover property (@(posedge clk) disable iff (!rst_n)
                   c_valid_reg && d_valid_reg && (d_sb_reg == c_sb_reg));
@@ -175,11 +287,16 @@ bind lh_rh lh_rh_chk #(
     .RANKS(RANKS),
     .BANK_IDX_W(BANK_IDX_W),
     .SB_IDX_W(SB_IDX_W),
-    .WORD_W(WORD_W)
+    .WORD_W(WORD_W),
+    .ENTRIES(ENTRIES),
+    .TAG_W(TAG_W),
+    .COUNT_W(COUNT_W)
 ) u_lh_rh_chk (
     .clk(clk),
     .rst_n(rst_n),
     .clear_all(clear_all),
+    .cfg_rh_t(cfg_rh_t),
+    .window_tick(window_tick),
     .act_valid(act_valid),
     .act_addr(act_addr),
     .act_mit(act_mit),
@@ -206,6 +323,10 @@ bind lh_rh lh_rh_chk #(
     .c_check(c_check),
     .c_state(c_state),
     .c_word_next(c_word_next),
+    .c_age(c_age),
+    .c_row_reg(c_row_reg),
+    .c_mode_next(c_mode_next),
+    .c_count_trig(c_count_trig),
     .c_parity_err(c_parity_err),
     .d_valid_reg(d_valid_reg),
     .d_sb_reg(d_sb_reg),
