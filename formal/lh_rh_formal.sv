@@ -4,6 +4,7 @@ module lh_rh_formal (
     input wire       clk,
     input wire       act_valid,
     input wire       act_sb,
+    input wire       act_bank,
     input wire [3:0] act_row,
     input wire       act_mit,
     input wire [1:0] act_port,
@@ -43,12 +44,18 @@ module lh_rh_formal (
     assume (cfg_l >= 4'd1 && cfg_l <= T / 2);
   end
 
-  // two sub-banks of bank 0, the ACT's row in the row field
+  // two sub-banks of bank 0, or all four sub-banks of banks 0 and 1 with BOTH_BANKS
+`ifdef BOTH_BANKS
+  wire [1:0] act_index = {act_bank, act_sb};
+`else
+  wire [1:0] act_index = {1'b0, act_sb};
+`endif
   reg [`LH_A_W-1:0] act_addr;
 
   always @* begin
     act_addr = {`LH_A_W{1'b0}};
     act_addr[`LH_A_SB] = act_sb;
+    act_addr[`LH_A_BANK] = act_index[1];
     act_addr[`LH_A_ROW+:ROW_W] = act_row;
   end
 
@@ -104,17 +111,23 @@ module lh_rh_formal (
   );
 
   // watched row, any row of either sub-bank, fixed for the run
-  reg           watch_sb;
+  reg [1:0] watch_index;
   reg [ROW_W-1:0] watch_row;
 
   always @(posedge clk) begin
-    watch_sb  <= watch_sb;
-    watch_row <= watch_row;
+    watch_index <= watch_index;
+    watch_row   <= watch_row;
   end
+
+`ifndef BOTH_BANKS
+  always @* begin
+    assume (!watch_index[1]);
+  end
+`endif
 
   // ACTs two cycles back are in stage C
   reg [1:0] valid_hist;
-  reg       sb_hist   [0:1];
+  reg [1:0] index_hist[0:1];
   reg [3:0] row_hist  [0:1];
 
   always @(posedge clk) begin
@@ -123,13 +136,13 @@ module lh_rh_formal (
     end else begin
       valid_hist <= {valid_hist[0], act_valid};
     end
-    sb_hist[0]  <= act_sb;
-    sb_hist[1]  <= sb_hist[0];
+    index_hist[0] <= act_index;
+    index_hist[1] <= index_hist[0];
     row_hist[0] <= act_row;
     row_hist[1] <= row_hist[0];
   end
 
-  wire watch_act = valid_hist[1] && (sb_hist[1] == watch_sb) && (row_hist[1] == watch_row);
+  wire watch_act = valid_hist[1] && (index_hist[1] == watch_index) && (row_hist[1] == watch_row);
   wire count_trig = u_rh.c_valid_reg && u_rh.c_count_trig;
 
   // ACTs to the watched row since its last count trigger, in this window and the one before
@@ -160,7 +173,6 @@ module lh_rh_formal (
   end
 
   // newest view of the watched sub-bank: the stage D word, else the ram word
-  wire [1:0] watch_index = {1'b0, watch_sb};
   wire [WORD_W-1:0] ram_word = u_rh.u_ram.mem_reg[watch_index];
   wire d_here = u_rh.d_valid_reg && (u_rh.d_sb_reg == watch_index);
   wire [WORD_W-1:0] newest = d_here ? u_rh.d_word_reg : ram_word;
