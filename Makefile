@@ -60,14 +60,29 @@ elab:
 model:
 	$(MAKE) -C dv/murphi
 
-# a failed or undecided proof fails, and the checker also runs in verilator
-.PHONY: formal
-formal:
+# sby_task(name, task): one SymbiYosys task of formal/name.sby, anything but PASS fails
+define sby_task
 	@mkdir -p $(BUILD)/formal
-	@cd formal && sby -f -d $(abspath $(BUILD))/formal/lh_rh_seq lh_rh_seq.sby prove \
-		> $(abspath $(BUILD))/formal/lh_rh_seq.log 2>&1; \
-		grep -E "summary|DONE" $(BUILD)/formal/lh_rh_seq.log; \
-		grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/lh_rh_seq.log
+	@cd formal && sby -f -d $(abspath $(BUILD))/formal/$(1)_$(2) $(1).sby $(2) \
+		> $(abspath $(BUILD))/formal/$(1)_$(2).log 2>&1; \
+		grep -E "summary: (successful|engine_|  failed|  reached|  unreached)|DONE" $(BUILD)/formal/$(1)_$(2).log; \
+		grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$(1)_$(2).log
+endef
+
+# the tracker and mitigation RTL at small sizes, and the tracking algorithm model
+.PHONY: formal formal-rh formal-mit formal-model
+formal: formal-rh formal-mit formal-model
+
+formal-rh:
+	$(call sby_task,lh_rh_formal,prove)
+	$(call sby_task,lh_rh_formal,cover)
+
+formal-mit:
+	$(call sby_task,lh_mit_formal,prove)
+	$(call sby_task,lh_mit_formal,cover)
+
+formal-model:
+	$(call sby_task,lh_rh_seq,prove)
 	@$(VERILATOR) --binary --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -Idv/chk --top-module tb_lh_rh_seq \
 		-Mdir $(BUILD)/formal/tb_lh_rh_seq -o Vtb_lh_rh_seq formal/lh_rh_seq.v dv/chk/lh_rh_seq_chk.sv \
 		formal/tb_lh_rh_seq.sv > $(BUILD)/formal/tb_lh_rh_seq.build.log 2>&1 \

@@ -9,6 +9,14 @@ module lh_mit_chk #(
     input logic                  clk,
     input logic                  rst_n,
     input logic [           4:0] cfg_row_bits,
+    input logic [           1:0] cfg_radius,
+    input logic [           7:0] cfg_t_rp,
+    input logic [           7:0] cfg_t_ras,
+    input logic [           7:0] cfg_t_rc,
+    input logic [           7:0] cfg_t_faw,
+    input logic [           7:0] cfg_t_wr,
+    input logic [           9:0] cfg_t_rfc1,
+    input logic [     RANKS-1:0] ref_urgent,
     input logic [ `LH_CMD_W-1:0] cmd0,
     input logic                  cmd0_mit,
     input logic [ `LH_CMD_W-1:0] cmd1,
@@ -77,6 +85,29 @@ module lh_mit_chk #(
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mit_idle |-> (queue_count == '0))
   else $error("lh_mit_chk: idle with a queued entry");
+
+  // mitigation bound: time, victims served and refreshes at their bound since each trigger
+  longint cycle;
+  logic [RANKS-1:0] urgent_q;
+  int busy_banks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+    urgent_q <= ref_urgent;
+  end
+
+  always_comb begin
+    busy_banks = $countones(bank_busy);
+  end
+
+  wire row_ref = (row_op == `LH_OP_REFAB) || (row_op == `LH_OP_REFSB);
+
+  function automatic longint mit_bound(longint victims, longint busy, longint refreshes);
+    return 8 + longint'(cfg_t_wr) + longint'(cfg_t_rp) +
+        victims * (longint'(cfg_t_rc) + longint'(cfg_t_ras) + longint'(cfg_t_rp) + 2 * busy +
+                   longint'(cfg_t_faw)) + refreshes * (longint'(cfg_t_rfc1) + longint'(cfg_t_rp));
+  endfunction
 
   // per bank: room, stall rule, busy masking and victim order
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -150,6 +181,106 @@ module lh_mit_chk #(
         if ((trig_here && trig_widen) || retired) armed <= 1'b0;
       end
     end
+
+    // one record per queued entry, in queue order
+    longint born_q[$];
+    longint victims_q[$];
+    longint busy_q[$];
+    longint refresh_q[$];
+    int row_q[$];
+    logic [3:0] owed_q[$];
+    logic [2:0] served_hist;
+    wire bank_rank = (RANKS > 1) ? row_wide[BANK_IDX_W-1] : 1'b0;
+    wire my_rank = (RANKS > 1) ? BANK_INDEX[BANK_IDX_W-1] : 1'b0;
+    wire urgent_refresh = row_ref && (bank_rank == my_rank) && urgent_q[my_rank];
+
+    // victims at offsets -2, -1, +1 and +2 from the aggressor, inside the radius and the bank
+    function automatic logic [3:0] victims_of(int aggressor);
+      longint limit = longint'(1) << cfg_row_bits;
+      logic [3:0] owed = '0;
+      owed[0] = (cfg_radius >= 2) && (aggressor >= 2);
+      owed[1] = (aggressor >= 1);
+      owed[2] = (longint'(aggressor) + 1 < limit);
+      owed[3] = (cfg_radius >= 2) && (longint'(aggressor) + 2 < limit);
+      return owed;
+    endfunction
+
+    function automatic int offset_of(int aggressor, int victim);
+      case (victim - aggressor)
+        -2: return 0;
+        -1: return 1;
+        1: return 2;
+        2: return 3;
+        default: return -1;
+      endcase
+    endfunction
+
+    logic retire_late;
+    logic retire_owed;
+    logic head_late;
+
+    always_comb begin
+      retire_late = 1'b0;
+      retire_owed = 1'b0;
+      head_late = 1'b0;
+      if (born_q.size() != 0) begin
+        retire_late = retired &&
+            (cycle - 1 - born_q[0] > mit_bound(victims_q[0], busy_q[0], refresh_q[0]));
+        retire_owed = retired && (owed_q[0] != 4'd0);
+        head_late = !retired &&
+            (cycle - born_q[0] > mit_bound(victims_q[0] + 1, busy_q[0], refresh_q[0]));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        born_q.delete();
+        victims_q.delete();
+        busy_q.delete();
+        refresh_q.delete();
+        row_q.delete();
+        owed_q.delete();
+        served_hist <= '0;
+      end else begin
+        served_hist <= {served_hist[1:0], mit_act};
+        if (retired && (born_q.size() != 0)) begin
+          void'(born_q.pop_front());
+          void'(victims_q.pop_front());
+          void'(busy_q.pop_front());
+          void'(refresh_q.pop_front());
+          void'(row_q.pop_front());
+          void'(owed_q.pop_front());
+        end
+        foreach (born_q[e]) begin
+          if (mit_act) victims_q[e] = victims_q[e] + 1;
+          if (busy_banks > busy_q[e]) busy_q[e] = busy_banks;
+          if (urgent_refresh) refresh_q[e] = refresh_q[e] + 1;
+        end
+        if (mit_act && (row_q.size() != 0) && (offset_of(row_q[0], int'(row_row)) >= 0)) begin
+          owed_q[0][offset_of(row_q[0], int'(row_row))] = 1'b0;
+        end
+        if (trig_here && !trig_widen) begin
+          born_q.push_back(cycle - 3);
+          victims_q.push_back(longint'(served_hist[0]) + longint'(served_hist[1]) + longint'(mit_act));
+          busy_q.push_back(busy_banks);
+          refresh_q.push_back(0);
+          row_q.push_back(int'(trig_row));
+          owed_q.push_back(victims_of(int'(trig_row)));
+        end
+      end
+    end
+
+    a_complete_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !retire_late)
+    else $error("lh_mit_chk: bank %0d entry retired after the mitigation bound", b);
+
+    a_victims_served :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !retire_owed)
+    else $error("lh_mit_chk: bank %0d entry retired with a victim not activated", b);
+
+    a_progress :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !head_late)
+    else $error("lh_mit_chk: bank %0d head entry overdue", b);
   end
 
 endmodule
@@ -158,6 +289,14 @@ bind lh_subch lh_mit_chk u_lh_mit_chk (
     .clk(clk),
     .rst_n(rst_n),
     .cfg_row_bits(cfg_map_row_bits),
+    .cfg_radius(cfg_rh_radius),
+    .cfg_t_rp(cfg_t_rp),
+    .cfg_t_ras(cfg_t_ras),
+    .cfg_t_rc(cfg_t_rc),
+    .cfg_t_faw(cfg_t_faw),
+    .cfg_t_wr(cfg_t_wr),
+    .cfg_t_rfc1(cfg_t_rfc1),
+    .ref_urgent(ref_urgent),
     .cmd0(cmd0),
     .cmd0_mit(cmd0_mit),
     .cmd1(cmd1),

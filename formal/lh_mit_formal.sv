@@ -1,0 +1,348 @@
+`include "lh_defs.vh"
+
+module lh_mit_formal (
+    input wire       clk,
+    input wire [1:0] radius_in,
+    input wire       trig_valid,
+    input wire       trig_sample,
+    input wire [1:0] trig_port,
+    input wire [1:0] act_allowed,
+    input wire [1:0] bank_work,
+    input wire       pre_pick,
+    input wire       pre_bank,
+    input wire       act_pick,
+    input wire       act_bank,
+    input wire [3:0] act_row,
+    input wire [1:0] act_port
+);
+
+  localparam BANKS = 2;
+  localparam DEPTH = 4;
+  localparam ROW_W = 4;
+
+  // longest runs the scheduler model may keep a busy bank open or a closed bank not ready
+  localparam CLOSE = 3;
+  localparam READY = 3;
+
+  // mitigation bound: 8 + CLOSE + READY + V * (CLOSE + READY + 2 * BANKS)
+  localparam BOUND_BASE = 8 + CLOSE + READY;
+  localparam BOUND_VICTIM = CLOSE + READY + 2 * BANKS;
+
+  // gaps that add up to the bound: one victim term per mitigation ACT, and a retirement
+  // within GAP_RETIRE of the last one, where 3 + GAP_RETIRE is at most BOUND_BASE
+  localparam GAP_VICTIM = BOUND_VICTIM;
+  localparam GAP_RETIRE = CLOSE + 1;
+
+  reg rst_n = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  reg [1:0] radius;
+
+  always @(posedge clk) begin
+    radius <= radius;
+  end
+
+  always @* begin
+    assume (radius == 2'd1 || radius == 2'd2);
+  end
+
+  // issue register
+  reg  [`LH_CMD_W-1:0] cmd0_reg;
+  reg                  cmd0_mit_reg;
+  reg  [`LH_CMD_W-1:0] cmd0_next;
+  reg                  cmd0_mit_next;
+  reg  [    BANKS-1:0] open_reg;
+
+  wire                 mit_valid;
+  wire [`LH_CMD_W-1:0] mit_cmd;
+  wire [          1:0] mit_port;
+  wire [    BANKS-1:0] bank_hold;
+  wire [    BANKS-1:0] bank_busy;
+  wire                 charge_valid;
+  wire [          1:0] charge_port;
+  wire                 ev_mit_count;
+  wire                 ev_mit_sample;
+  wire                 ev_stall;
+  wire                 idle;
+
+  wire [3:0] row_op = cmd0_reg[`LH_C_OP+:4];
+  wire row_act = (row_op == `LH_OP_ACT);
+  wire row_pre = (row_op == `LH_OP_PRE);
+  wire row_bank = cmd0_reg[`LH_C_BANK];
+  wire [ROW_W-1:0] row_row = cmd0_reg[`LH_C_ROW+:ROW_W];
+
+  // row slot: mitigation first, then a free choice of a precharge, a demand ACT or nothing
+  always @* begin
+    cmd0_next = {`LH_CMD_W{1'b0}};
+    cmd0_mit_next = 1'b0;
+    if (mit_valid) begin
+      cmd0_next = mit_cmd;
+      cmd0_mit_next = 1'b1;
+    end else if (pre_pick) begin
+      cmd0_next[`LH_C_OP+:4] = `LH_OP_PRE;
+      cmd0_next[`LH_C_BANK] = pre_bank;
+    end else if (act_pick) begin
+      cmd0_next[`LH_C_OP+:4] = `LH_OP_ACT;
+      cmd0_next[`LH_C_BANK] = act_bank;
+      cmd0_next[`LH_C_ROW+:ROW_W] = act_row;
+    end
+  end
+
+  always @* begin
+    assume (!(pre_pick && !mit_valid) || open_reg[pre_bank]);
+    assume (!(act_pick && !pre_pick && !mit_valid) || (act_allowed[act_bank] && !bank_hold[act_bank]));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd0_reg     <= {`LH_CMD_W{1'b0}};
+      cmd0_mit_reg <= 1'b0;
+    end else begin
+      cmd0_reg     <= cmd0_next;
+      cmd0_mit_reg <= cmd0_mit_next;
+    end
+  end
+
+  // bank state and readiness
+  reg [2:0] open_wait  [0:BANKS-1];
+  reg [2:0] closed_wait[0:BANKS-1];
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_env
+      wire here = (row_bank == gb);
+      wire row_here = here && (row_act || row_pre);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          open_reg[gb] <= 1'b0;
+          open_wait[gb] <= 3'd0;
+          closed_wait[gb] <= 3'd0;
+        end else begin
+          open_reg[gb] <= (here && row_act) || (open_reg[gb] && !(here && row_pre));
+          open_wait[gb] <= (open_reg[gb] && bank_busy[gb] && !(here && row_pre)) ? open_wait[gb] + 3'd1 : 3'd0;
+          closed_wait[gb] <= (!open_reg[gb] && !row_here && !act_allowed[gb]) ? closed_wait[gb] + 3'd1 : 3'd0;
+        end
+      end
+
+      always @* begin
+        assume (!act_allowed[gb] || (!open_reg[gb] && !row_here));
+        assume (open_wait[gb] < CLOSE);
+        assume (closed_wait[gb] < READY);
+      end
+    end
+  endgenerate
+
+  // triggers come three cycles after their ACT, a mitigation ACT never samples
+  reg [2:0] act_hist;
+  reg [2:0] mit_hist;
+  reg       bank_hist [0:2];
+  reg [3:0] row_hist  [0:2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      act_hist <= 3'd0;
+      mit_hist <= 3'd0;
+    end else begin
+      act_hist <= {act_hist[1:0], row_act};
+      mit_hist <= {mit_hist[1:0], row_act && cmd0_mit_reg};
+    end
+    bank_hist[0] <= row_bank;
+    bank_hist[1] <= bank_hist[0];
+    bank_hist[2] <= bank_hist[1];
+    row_hist[0]  <= row_row;
+    row_hist[1]  <= row_hist[0];
+    row_hist[2]  <= row_hist[1];
+  end
+
+  always @* begin
+    assume (!trig_valid || act_hist[2]);
+    assume (!trig_sample || (trig_valid && !mit_hist[2]));
+  end
+
+  lh_mit #(
+      .RANKS(1),
+      .BANKS(BANKS),
+      .BANK_IDX_W(1),
+      .DEPTH(DEPTH),
+      .ROW_W(ROW_W)
+  ) u_mit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_row_bits(5'd4),
+      .cfg_radius(radius),
+      .trig_valid(trig_valid),
+      .trig_bank(bank_hist[2]),
+      .trig_row(row_hist[2]),
+      .trig_widen(mit_hist[2]),
+      .trig_sample(trig_sample),
+      .trig_port(trig_port),
+      .cmd0(cmd0_reg),
+      .cmd0_mit(cmd0_mit_reg),
+      .bank_open(open_reg),
+      .act_allowed(act_allowed),
+      .bank_work(bank_work),
+      .mit_valid(mit_valid),
+      .mit_cmd(mit_cmd),
+      .mit_port(mit_port),
+      .bank_hold(bank_hold),
+      .bank_busy(bank_busy),
+      .charge_valid(charge_valid),
+      .charge_port(charge_port),
+      .ev_mit_count(ev_mit_count),
+      .ev_mit_sample(ev_mit_sample),
+      .ev_stall(ev_stall),
+      .idle(idle)
+  );
+
+  // shadow of every queue: time since the trigger's ACT, victims served since, rows still owed
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_shadow
+      wire [2:0] count = u_mit.g_bank[gb].count_reg;
+      wire retire = u_mit.g_bank[gb].retire;
+      wire push = trig_valid && (bank_hist[2] == gb) && !mit_hist[2];
+      wire widen = trig_valid && (bank_hist[2] == gb) && mit_hist[2];
+      wire mit_act = row_act && cmd0_mit_reg && (row_bank == gb);
+      wire [2:0] count_after = count - {2'b00, retire};
+
+      // mitigation ACTs to the bank in the three cycles after the trigger's ACT
+      reg [2:0] served_hist;
+      reg [1:0] served_recent;
+
+      always @(posedge clk) begin
+        if (!rst_n) served_hist <= 3'd0;
+        else served_hist <= {served_hist[1:0], mit_act};
+      end
+
+      always @* begin
+        served_recent = {1'b0, served_hist[0]} + {1'b0, served_hist[1]} + {1'b0, mit_act};
+      end
+
+      // victims of the trigger's row, clipped to the bank
+      reg [15:0] owed_new;
+      integer r;
+
+      always @* begin
+        owed_new = 16'd0;
+        for (r = 0; r < 16; r = r + 1) begin
+          if ((r != row_hist[2]) && (r + radius >= row_hist[2]) && (r <= row_hist[2] + radius)) begin
+            owed_new[r] = 1'b1;
+          end
+        end
+      end
+
+      reg [7:0] age_reg[0:DEPTH-1];
+      reg [4:0] victims_reg[0:DEPTH-1];
+      reg [15:0] owed_reg[0:DEPTH-1];
+      reg [7:0] age_next[0:DEPTH-1];
+      reg [4:0] victims_next[0:DEPTH-1];
+      reg [15:0] owed_next[0:DEPTH-1];
+      integer e;
+
+      always @* begin
+        for (e = 0; e < DEPTH; e = e + 1) begin
+          age_next[e] = (age_reg[e] == 8'hff) ? age_reg[e] : age_reg[e] + 8'd1;
+          victims_next[e] = victims_reg[e] + {4'd0, mit_act && (victims_reg[e] != 5'h1f)};
+          owed_next[e] = owed_reg[e];
+          if ((e == 0) && mit_act) owed_next[e][row_row] = 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        for (e = 0; e < DEPTH; e = e + 1) begin
+          if (retire && (e < DEPTH - 1)) begin
+            age_reg[e] <= age_next[e+1];
+            victims_reg[e] <= victims_next[e+1];
+            owed_reg[e] <= owed_reg[e+1];
+          end else begin
+            age_reg[e] <= age_next[e];
+            victims_reg[e] <= victims_next[e];
+            owed_reg[e] <= owed_next[e];
+          end
+          if (push && (count_after == e)) begin
+            age_reg[e] <= 8'd4;
+            victims_reg[e] <= {3'd0, served_recent};
+            owed_reg[e] <= owed_new;
+          end
+        end
+      end
+
+      wire [7:0] age_head = age_reg[0];
+      wire [4:0] victims_head = victims_reg[0];
+      wire [15:0] owed_head = owed_reg[0];
+      wire [8:0] bound_head = BOUND_BASE + victims_head * BOUND_VICTIM;
+
+`ifdef ROOM
+      // nothing is dropped
+      a_room :
+      assert property (@(posedge clk) !rst_n || !push || count_after < DEPTH);
+
+      a_widen_head :
+      assert property (@(posedge clk) !rst_n || !widen || count != 3'd0);
+
+      reg [2:0] count_prev;
+
+      always @(posedge clk) begin
+        count_prev <= count;
+      end
+
+      a_mit_entry :
+      assert property (@(posedge clk) !rst_n || !mit_act || count_prev != 3'd0);
+
+      a_count_legal :
+      assert property (@(posedge clk) !rst_n || count <= DEPTH);
+`endif
+
+`ifdef SERVED
+      // a retired entry has activated every victim of its trigger
+      a_victims_served :
+      assert property (@(posedge clk) !rst_n || !retire || owed_head == 16'd0);
+`endif
+
+`ifdef GAP
+      // cycles since the bank's last mitigation ACT, or since a push into its empty queue
+      wire head_ready = u_mit.head_ready[gb];
+      reg [4:0] since_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || mit_act || (push && (count_after == 3'd0))) begin
+          since_reg <= 5'd0;
+        end else if (since_reg != 5'h1f) begin
+          since_reg <= since_reg + 5'd1;
+        end
+      end
+
+      a_victim_gap :
+      assert property (@(posedge clk) !rst_n || (count == 3'd0) || since_reg <= GAP_VICTIM);
+
+      a_retire_gap :
+      assert property (@(posedge clk) !rst_n || (count == 3'd0) || head_ready || since_reg <= GAP_RETIRE);
+`endif
+
+`ifdef BOUND
+      // every entry retires within the bound, and a pending one is never past it
+      a_complete_in_bound :
+      assert property (@(posedge clk) !rst_n || !retire || {1'b0, age_head} <= bound_head);
+
+      for (genvar q = 0; q < DEPTH; q = q + 1) begin : g_pending
+        wire [7:0] age = age_reg[q];
+        wire [4:0] victims = victims_reg[q];
+        wire [8:0] bound = BOUND_BASE + (victims + 5'd1) * BOUND_VICTIM;
+
+        a_progress :
+        assert property (@(posedge clk) !rst_n || (q >= count) || {1'b0, age} <= bound);
+      end
+`endif
+
+      c_retire_full :
+      cover property (@(posedge clk) rst_n && retire && (count == 3'd4));
+
+      c_retire_late :
+      cover property (@(posedge clk) rst_n && retire && victims_head >= 5'd6);
+    end
+  endgenerate
+
+endmodule
