@@ -61,25 +61,32 @@ model:
 	$(MAKE) -C dv/murphi
 
 # sby_task(name, task): one SymbiYosys task of formal/name.sby, anything but PASS fails
+FORMAL_TIMEOUT ?= 240
 define sby_task
 	@mkdir -p $(BUILD)/formal
-	@cd formal && sby -f -d $(abspath $(BUILD))/formal/$(1)_$(2) $(1).sby $(2) \
+	@cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$(1)_$(2) $(1).sby $(2) \
 		> $(abspath $(BUILD))/formal/$(1)_$(2).log 2>&1; \
-		grep -E "summary: (successful|engine_|  failed|  reached|  unreached)|DONE" $(BUILD)/formal/$(1)_$(2).log; \
-		grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$(1)_$(2).log
+		grep -a -E "summary: (successful|engine_|  failed|  reached|  unreached)|DONE" \
+		$(abspath $(BUILD))/formal/$(1)_$(2).log; \
+		grep -a -q "DONE (PASS, rc=0)" $(abspath $(BUILD))/formal/$(1)_$(2).log \
+		|| (echo "FAIL $(1) $(2)"; exit 1)
 endef
 
-# the tracker and mitigation RTL at small sizes, and the tracking algorithm model
+# the tracker and mitigation RTL at small sizes, and the tracking algorithm model;
+# every group runs, and the target fails if any task did not pass
 .PHONY: formal formal-rh formal-mit formal-model
-formal: formal-rh formal-mit formal-model
+formal:
+	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-model
 
 formal-rh:
 	$(call sby_task,lh_rh_formal,prove)
+	$(call sby_task,lh_rh_formal,both)
 	$(call sby_task,lh_rh_formal,cover)
 
-formal-mit:
-	$(call sby_task,lh_mit_formal,prove)
-	$(call sby_task,lh_mit_formal,cover)
+formal-mit: $(addprefix formal-mit-,room serve served gap bound cover)
+
+formal-mit-%:
+	$(call sby_task,lh_mit_formal,$*)
 
 formal-model:
 	$(call sby_task,lh_rh_seq,prove)

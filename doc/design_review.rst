@@ -65,16 +65,16 @@ the known-issues list.
        reached T, and mitigation ACTs triggered more mitigation.
      - hang, security hole
      - The spill count saturates at L, and L must be at most T/2.
-     - ``lh_rh_spill``; ``top_rh_many`` (failing); the formal completion
-       bound is not written yet
+     - ``lh_rh_spill``; ``top_rh_many`` (failing); ``make formal`` task
+       ``lh_mit_formal bound``
    * - 7
      - At blast radius 2, a mitigation's own ACTs trigger further victims and
        overflow a queue of depth 4.
      - security hole, hang
      - The entry in service widens its victim range for triggers raised by
        its own ACTs.
-     - ``top_rh_radius2`` (failing); the formal completion bound is not
-       written yet
+     - ``top_rh_radius2`` (failing); ``make formal`` tasks
+       ``lh_mit_formal bound`` and ``lh_mit_formal serve`` (failing)
    * - 8
      - A PHY return one cycle late makes every later read take the previous
        read's data with OKAY, and a merge read would corrupt DRAM.
@@ -168,5 +168,5 @@ the known-issues list.
      - hang, missed bound
      - Mitigation ACTs are counted but never sampled. Their disturbance of the
        next rows is included in the heavy-mode escape bound.
-     - ``lh_rh_random`` (mitigation ACTs never sampled); the formal
-       completion bound is not written yet
+     - ``lh_rh_random`` (mitigation ACTs never sampled); ``make formal``
+       task ``lh_mit_formal bound``

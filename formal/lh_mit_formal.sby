@@ -1,5 +1,6 @@
 [tasks]
 room
+serve
 served
 gap
 bound
@@ -8,27 +9,33 @@ cover
 [options]
 room: mode prove
 room: depth 10
+serve: mode prove
+serve: depth 16
 served: mode prove
 gap: mode prove
 gap: depth 16
 bound: mode prove
+bound: depth 16
 cover: mode cover
 cover: depth 40
 
 [engines]
 room: smtbmc yices
+serve: smtbmc yices
 served: abc pdr
 gap: smtbmc yices
-bound: abc pdr
+bound: smtbmc yices
 cover: smtbmc yices
 
 [script]
-room: read_slang -DFORMAL -DROOM -I. lh_defs.vh lh_mit.v lh_mit_formal.sv --top lh_mit_formal
+room: read_slang -DFORMAL -I. lh_defs.vh lh_mit.v lh_mit_formal.sv --top lh_mit_formal
+serve: read_slang -DFORMAL -DSERVE -I. lh_defs.vh lh_mit.v lh_mit_formal.sv --top lh_mit_formal
 served: read_slang -DFORMAL -DSERVED -I. lh_defs.vh lh_mit.v lh_mit_formal.sv --top lh_mit_formal
 gap: read_slang -DFORMAL -DGAP -I. lh_defs.vh lh_mit.v lh_mit_formal.sv --top lh_mit_formal
-bound: read_slang -DFORMAL -DBOUND -I. lh_defs.vh lh_mit.v lh_mit_formal.sv --top lh_mit_formal
+bound: read_slang -DFORMAL -DGAP -DBOUND -I. lh_defs.vh lh_mit.v lh_mit_formal.sv --top lh_mit_formal
 cover: read_slang -DFORMAL -I. lh_defs.vh lh_mit.v lh_mit_formal.sv --top lh_mit_formal
 prep -top lh_mit_formal
+memory_map
 
 [files]
 ../rtl/lh_defs.vh

@@ -24,9 +24,9 @@ module lh_mit_formal (
   localparam CLOSE = 3;
   localparam READY = 3;
 
-  // mitigation bound: 8 + CLOSE + READY + V * (CLOSE + READY + 2 * BANKS)
+  // mitigation bound with CLOSE for T_WR and T_RAS, READY for T_RP and T_FAW, both for T_RC
   localparam BOUND_BASE = 8 + CLOSE + READY;
-  localparam BOUND_VICTIM = CLOSE + READY + 2 * BANKS;
+  localparam BOUND_VICTIM = (CLOSE + READY) + CLOSE + READY + 2 * BANKS + READY;
 
   // gaps that add up to the bound: one victim term per mitigation ACT, and a retirement
   // within GAP_RETIRE of the last one, where 3 + GAP_RETIRE is at most BOUND_BASE
@@ -39,10 +39,11 @@ module lh_mit_formal (
     rst_n <= 1'b1;
   end
 
+  // radius taken in reset and held
   reg [1:0] radius;
 
   always @(posedge clk) begin
-    radius <= radius;
+    if (!rst_n) radius <= radius_in;
   end
 
   always @* begin
@@ -221,7 +222,7 @@ module lh_mit_formal (
         served_recent = {1'b0, served_hist[0]} + {1'b0, served_hist[1]} + {1'b0, mit_act};
       end
 
-      // victims of the trigger's row, clipped to the bank
+      // victims of the trigger's row, clipped to the bank, owed by a new entry or added to the head
       reg [15:0] owed_new;
       integer r;
 
@@ -234,19 +235,20 @@ module lh_mit_formal (
         end
       end
 
-      reg [7:0] age_reg[0:DEPTH-1];
-      reg [4:0] victims_reg[0:DEPTH-1];
+      reg [9:0] age_reg[0:DEPTH-1];
+      reg [5:0] victims_reg[0:DEPTH-1];
       reg [15:0] owed_reg[0:DEPTH-1];
-      reg [7:0] age_next[0:DEPTH-1];
-      reg [4:0] victims_next[0:DEPTH-1];
+      reg [9:0] age_next[0:DEPTH-1];
+      reg [5:0] victims_next[0:DEPTH-1];
       reg [15:0] owed_next[0:DEPTH-1];
       integer e;
 
       always @* begin
         for (e = 0; e < DEPTH; e = e + 1) begin
-          age_next[e] = (age_reg[e] == 8'hff) ? age_reg[e] : age_reg[e] + 8'd1;
-          victims_next[e] = victims_reg[e] + {4'd0, mit_act && (victims_reg[e] != 5'h1f)};
+          age_next[e] = (age_reg[e] == 10'h3ff) ? age_reg[e] : age_reg[e] + 10'd1;
+          victims_next[e] = victims_reg[e] + {5'd0, mit_act && (victims_reg[e] != 6'h3f)};
           owed_next[e] = owed_reg[e];
+          if ((e == 0) && widen) owed_next[e] = owed_next[e] | owed_new;
           if ((e == 0) && mit_act) owed_next[e][row_row] = 1'b0;
         end
       end
@@ -263,20 +265,19 @@ module lh_mit_formal (
             owed_reg[e] <= owed_next[e];
           end
           if (push && (count_after == e)) begin
-            age_reg[e] <= 8'd4;
-            victims_reg[e] <= {3'd0, served_recent};
+            age_reg[e] <= 10'd4;
+            victims_reg[e] <= {4'd0, served_recent};
             owed_reg[e] <= owed_new;
           end
         end
       end
 
-      wire [7:0] age_head = age_reg[0];
-      wire [4:0] victims_head = victims_reg[0];
+      wire [9:0] age_head = age_reg[0];
+      wire [5:0] victims_head = victims_reg[0];
       wire [15:0] owed_head = owed_reg[0];
-      wire [8:0] bound_head = BOUND_BASE + victims_head * BOUND_VICTIM;
+      wire [11:0] bound_head = BOUND_BASE + victims_head * BOUND_VICTIM;
 
-`ifdef ROOM
-      // nothing is dropped
+      // nothing is dropped, proved in every task
       a_room :
       assert property (@(posedge clk) !rst_n || !push || count_after < DEPTH);
 
@@ -294,6 +295,16 @@ module lh_mit_formal (
 
       a_count_legal :
       assert property (@(posedge clk) !rst_n || count <= DEPTH);
+
+      a_hold_queued :
+      assert property (@(posedge clk) !rst_n || (count == 3'd0) || bank_hold[gb]);
+
+`ifdef SERVE
+      // a mitigation ACT activates the low end of its bank's head entry
+      wire [4:0] serve_low = u_mit.g_bank[gb].low_reg[0];
+
+      a_serve_low :
+      assert property (@(posedge clk) !rst_n || !mit_act || {1'b0, row_row} == serve_low);
 `endif
 
 `ifdef SERVED
@@ -316,32 +327,53 @@ module lh_mit_formal (
       end
 
       a_victim_gap :
-      assert property (@(posedge clk) !rst_n || (count == 3'd0) || since_reg <= GAP_VICTIM);
+      assert property (@(posedge clk) !rst_n || (count == 3'd0) || since_reg < GAP_VICTIM);
 
       a_retire_gap :
-      assert property (@(posedge clk) !rst_n || (count == 3'd0) || head_ready || since_reg <= GAP_RETIRE);
+      assert property (@(posedge clk) !rst_n || (count == 3'd0) || head_ready || since_reg < GAP_RETIRE);
+
+      // an entry behind the head still has its first victim left
+      for (genvar q = 1; q < DEPTH; q = q + 1) begin : g_waiting
+        wire [4:0] low = u_mit.g_bank[gb].low_reg[q];
+        wire [3:0] high = u_mit.g_bank[gb].high_reg[q];
+
+        a_waiting_ready :
+        assert property (@(posedge clk) !rst_n || (q >= count) || low <= {1'b0, high});
+      end
 `endif
 
 `ifdef BOUND
       // every entry retires within the bound, and a pending one is never past it
       a_complete_in_bound :
-      assert property (@(posedge clk) !rst_n || !retire || {1'b0, age_head} <= bound_head);
+      assert property (@(posedge clk) !rst_n || !retire || {2'b00, age_head} <= bound_head);
 
       for (genvar q = 0; q < DEPTH; q = q + 1) begin : g_pending
-        wire [7:0] age = age_reg[q];
-        wire [4:0] victims = victims_reg[q];
-        wire [8:0] bound = BOUND_BASE + (victims + 5'd1) * BOUND_VICTIM;
+        wire [9:0] age = age_reg[q];
+        wire [5:0] victims = victims_reg[q];
+        wire [11:0] bound = BOUND_BASE + (victims + 6'd1) * BOUND_VICTIM;
+        wire [11:0] tracked = 4 + victims * BOUND_VICTIM + since_reg;
 
         a_progress :
-        assert property (@(posedge clk) !rst_n || (q >= count) || {1'b0, age} <= bound);
+        assert property (@(posedge clk) !rst_n || (q >= count) || {2'b00, age} <= bound);
+
+        // the age is four, one victim term per mitigation ACT since, and the current gap
+        a_age_tracks :
+        assert property (@(posedge clk) !rst_n || (q >= count) || {2'b00, age} <= tracked);
       end
 `endif
 
-      c_retire_full :
-      cover property (@(posedge clk) rst_n && retire && (count == 3'd4));
+      c_retire_queued :
+      cover property (@(posedge clk) rst_n && retire && (count >= 3'd2));
+
+      // a widening that lowers the head's range in the cycle in which its bank's offer is taken
+      wire [4:0] head_low = u_mit.g_bank[gb].low_reg[0];
+
+      c_widen_at_offer :
+      cover property (@(posedge clk) rst_n && widen && mit_valid && (mit_cmd[`LH_C_BANK] == gb) &&
+                      (u_mit.trig_low < head_low));
 
       c_retire_late :
-      cover property (@(posedge clk) rst_n && retire && victims_head >= 5'd6);
+      cover property (@(posedge clk) rst_n && retire && victims_head >= 6'd6);
     end
   endgenerate
 

@@ -83,7 +83,7 @@ make lint test elab mutants
 
 `make test-NAME` runs one test. `make model` runs the Murphi models (the
 ordering rules and the tracker pipeline) outside CI, and needs the Debian
-package rumur. `make formal` runs the SymbiYosys proof outside CI.
+package rumur. `make formal` runs the SymbiYosys proofs outside CI.
 
 ## Results
 
@@ -106,12 +106,16 @@ reaches 84.0% of its own peak for sequential reads (`make
 test-top_reduced_seq_bw`) and 28.3% for random traffic (`make
 test-top_reduced_rand_bw`).
 
-`make formal` proves, by k-induction at depth 6, that in a LIGHT or OVERLAP
-sub-bank no row gets T ACTs since its last count trigger, window boundary or
-clear. The proof runs on a small Verilog model of the tracking algorithm (4
-entries, 2 sub-banks, 16 rows, T of 8, sampling free) in `formal/`, not on the
-RTL of `lh_rh`, which has no parameters for those sizes yet. The completion
-bound of mitigation is not proved.
+`make formal` proves on the RTL, by k-induction, that in a LIGHT sub-bank no
+row gets 2T ACTs since its last count trigger and the window boundary before
+the last one, and in a LIGHT or OVERLAP sub-bank no row gets T since its last
+count trigger or boundary (`lh_rh` at 4 entries, 2 and 4 sub-banks, 16 rows, T
+of 8, sampling free). For `lh_mit` at two banks and 16 rows, under a model of
+the row picker and bank timers, it proves that no trigger is dropped, that a
+retiring entry has activated every victim of its trigger, and that every entry
+retires within the mitigation bound with the model's timing in place of the
+DRAM terms. It also still proves the algorithm model in `formal/lh_rh_seq.v`.
+The assumptions and gaps are listed in the verification document.
 
 No synthesis, timing or layout has been run. Line and branch coverage are not
 run yet.
@@ -152,6 +156,26 @@ Other known weaknesses and gaps:
 - Metering, throttling, fail-closed operation and parity injection have no
   test at the top level. The register test maps the tracker offsets but does
   not check their behaviour.
+- `make formal` fails. In `lh_mit`, a widening trigger that lowers a head
+  entry's range in the cycle in which the row picker takes that bank's offer
+  is served against the widened low end, so the new lowest victim is never
+  activated (task `lh_mit_formal serve`, a trace of 12 cycles). It needs a
+  mitigation ACT four cycles after the previous one to the bank, which DDR5
+  timing does not allow but the timing registers do. The proof that a retiring
+  entry has activated every victim (task `lh_mit_formal served`) is not decided
+  within its time limit.
+- The formal proofs of `lh_rh` take the LIGHT, OVERLAP and HEAVY conditions
+  from the tracker's own mode, fix T at 8 and use one rank. The proof of
+  `lh_mit` replaces the scheduler and the bank timers by a model without
+  refresh and never queues more than two entries in a bank. The mitigation
+  bound twins in `lh_mit_chk` have not been run, because every test that
+  builds `lh_mit` with traffic that triggers stops at the known mitigation
+  check first.
+- By reading, an owed refresh that is not yet at its bound can issue while a
+  bank with a queued mitigation waits for its timers, because the row picker
+  offers mitigation only to banks whose ACT is allowed. Such a refresh blocks
+  the bank for T_RFC1 and is not counted in the specification's mitigation
+  bound, which adds time only for a refresh at its bound.
 - A victim PRE after a mitigation ACT comes from the scheduler's closing
   logic, which can add up to about three cycles per victim over the
   specification's mitigation bound when `T_RAS` is below 3.
