@@ -27,6 +27,7 @@ module lh_mit_chk #(
     input logic [ `LH_ROW_W-1:0] trig_row,
     input logic                  trig_widen,
     input logic [   BANKS*3-1:0] queue_count,
+    input logic [BANKS*`LH_ROW_W-1:0] head_row,
     input logic                  mit_idle
 );
 
@@ -270,6 +271,44 @@ module lh_mit_chk #(
       end
     end
 
+    // a queued bank is held, and a mitigation ACT activates the head's low end
+    a_hold_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) count != 3'd0 |-> bank_hold[b])
+    else $error("lh_mit_chk: bank %0d has a queued entry and is not held", b);
+
+    a_serve_low :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     mit_act |-> row_row == head_row[b*`LH_ROW_W+:`LH_ROW_W])
+    else $error("lh_mit_chk: bank %0d mitigation ACT of row %0d, head low end %0d", b, row_row,
+                head_row[b*`LH_ROW_W+:`LH_ROW_W]);
+
+    // one victim term between mitigation ACTs while the queue holds an entry, and the
+    // closing term as well before the first one
+    longint last_event;
+    longint gap_refreshes;
+    logic gap_first;
+    logic gap_late;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || mit_act || (count == 3'd0)) begin
+        last_event <= cycle;
+        gap_refreshes <= 0;
+        gap_first <= !rst_n || (count == 3'd0);
+      end else if (urgent_refresh) begin
+        gap_refreshes <= gap_refreshes + 1;
+      end
+    end
+
+    always_comb begin
+      gap_late = (count != 3'd0) &&
+          (cycle - last_event > mit_bound(1, busy_banks, gap_refreshes) -
+           (gap_first ? 0 : 8 + longint'(cfg_t_wr) + longint'(cfg_t_rp)));
+    end
+
+    a_victim_gap :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !gap_late)
+    else $error("lh_mit_chk: bank %0d waits past one victim term for its next mitigation ACT", b);
+
     a_complete_in_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !retire_late)
     else $error("lh_mit_chk: bank %0d entry retired after the mitigation bound", b);
@@ -307,5 +346,6 @@ bind lh_subch lh_mit_chk u_lh_mit_chk (
     .trig_row(trig_row),
     .trig_widen(trig_widen),
     .queue_count(u_mit.queue_count),
+    .head_row(u_mit.head_row),
     .mit_idle(mit_idle)
 );

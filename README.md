@@ -161,9 +161,9 @@ Other known weaknesses and gaps:
   is served against the widened low end, so the new lowest victim is never
   activated (task `lh_mit_formal serve`, a trace of 12 cycles). It needs a
   mitigation ACT four cycles after the previous one to the bank, which DDR5
-  timing does not allow but the timing registers do. The proof that a retiring
-  entry has activated every victim (task `lh_mit_formal served`) is not decided
-  within its time limit.
+  timing does not allow but the timing registers do. The check that a retiring
+  entry has activated every victim (task `lh_mit_formal served`) fails on the
+  same case.
 - The formal proofs of `lh_rh` take the LIGHT, OVERLAP and HEAVY conditions
   from the tracker's own mode, fix T at 8 and use one rank. The proof of
   `lh_mit` replaces the scheduler and the bank timers by a model without
