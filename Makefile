@@ -72,8 +72,8 @@ define sby_task
 		|| (echo "FAIL $(1) $(2)"; exit 1)
 endef
 
-# the tracker and mitigation RTL at small sizes, and the tracking algorithm model;
-# every group runs, and the target fails if any task did not pass
+# tracker and mitigation RTL at small sizes, and the tracking algorithm model
+# every group runs, and any task that did not pass fails the target
 .PHONY: formal formal-rh formal-mit formal-model
 formal:
 	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-model

@@ -28,8 +28,8 @@ module lh_mit_formal (
   localparam BOUND_BASE = 8 + CLOSE + READY;
   localparam BOUND_VICTIM = (CLOSE + READY) + CLOSE + READY + 2 * BANKS + READY;
 
-  // gaps that add up to the bound: one victim term per mitigation ACT, and a retirement
-  // within GAP_RETIRE of the last one, where 3 + GAP_RETIRE is at most BOUND_BASE
+  // gaps that add up to the bound, one victim term per mitigation ACT and a retirement
+  // within GAP_RETIRE of the last one, where 4 + GAP_RETIRE is at most BOUND_BASE
   localparam GAP_VICTIM = BOUND_VICTIM;
   localparam GAP_RETIRE = CLOSE + 1;
 
@@ -199,7 +199,7 @@ module lh_mit_formal (
       .idle(idle)
   );
 
-  // shadow of every queue: time since the trigger's ACT, victims served since, rows still owed
+  // shadow of every queue with the time since the trigger's ACT, victims served and rows owed
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_shadow
       wire [2:0] count = u_mit.g_bank[gb].count_reg;
