@@ -14,7 +14,9 @@ module lh_rh_formal (
     input wire       fail_closed,
     input wire       clear_all,
     input wire       window_tick,
-    input wire       inject_parity
+    input wire       inject_parity,
+    input wire [1:0] watch_index_in,
+    input wire [3:0] watch_row_in
 );
 
   localparam ENTRIES = 4;
@@ -110,13 +112,15 @@ module lh_rh_formal (
       .idle(idle)
   );
 
-  // watched row, any row of either sub-bank, fixed for the run
+  // watched row, any row of the driven sub-banks, taken in reset and held
   reg [1:0] watch_index;
   reg [ROW_W-1:0] watch_row;
 
   always @(posedge clk) begin
-    watch_index <= watch_index;
-    watch_row   <= watch_row;
+    if (!rst_n) begin
+      watch_index <= watch_index_in;
+      watch_row   <= watch_row_in;
+    end
   end
 
 `ifndef BOTH_BANKS
