@@ -168,9 +168,8 @@ Other known weaknesses and gaps:
   from the tracker's own mode, fix T at 8 and use one rank. The proof of
   `lh_mit` replaces the scheduler and the bank timers by a model without
   refresh and never queues more than two entries in a bank. The mitigation
-  bound twins in `lh_mit_chk` have not been run, because every test that
-  builds `lh_mit` with traffic that triggers stops at the known mitigation
-  check first.
+  bound twins in `lh_mit_chk` were run only in `top_rh_single`, which stops
+  at the known mitigation check before any of them fires.
 - By reading, an owed refresh that is not yet at its bound can issue while a
   bank with a queued mitigation waits for its timers, because the row picker
   offers mitigation only to banks whose ACT is allowed. Such a refresh blocks
