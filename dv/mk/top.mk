@@ -5,7 +5,8 @@ $(eval $(call vtest,ddr5_model,tb_lh_ddr5,$(DDR5_MODEL_SRC) dv/tb/tb_lh_ddr5.sv,
 
 # top level: one build per configuration, shared by the modes
 TOP_RTL = $(filter-out $(RTLDIR)/lh_top_%,$(wildcard $(RTLDIR)/lh_*.v))
-TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_map.c dv/tb/tb_lh_top_cfg.c \
+TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_map.c dv/cmodel/lh_cmodel_rh.c dv/tb/tb_lh_top_cfg.c \
+	dv/tb/tb_lh_top_rh.c \
 	dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv dv/tb/tb_lh_top_axi_if.sv dv/tb/tb_lh_top_pkg.sv \
 	dv/tb/tb_lh_top.sv $(wildcard dv/chk/*.sv) $(TOP_RTL)
 
@@ -16,7 +17,8 @@ TOP_VFLAGS := --output-groups 24 -Idv/tb
 $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 
 # the tracker modes are included into the testbench module
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
+	dv/cmodel/lh_cmodel_rh.h
 
 # vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
 define vtest_shared
@@ -35,7 +37,8 @@ $(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top
 
 # tracker and mitigation, full build only
 TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_back rh_thresholds \
-	rh_refresh_bound rh_radius2 rh_benign rh_benign_bw rh_escape
+	rh_refresh_bound rh_radius2 rh_benign rh_benign_bw rh_escape rh_fail_closed rh_cfg_parity rh_word_parity \
+	rh_meter rh_telemetry
 
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 

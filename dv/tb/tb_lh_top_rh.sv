@@ -12,6 +12,12 @@
   localparam int REG_RH_HEAVY_WINDOWS = 'h190;
   localparam int REG_RH_TO_LIGHT = 'h194;
   localparam int REG_RH_ACT_STALLS = 'h198;
+  localparam int REG_RH_THROTTLES = 'h19C;
+  localparam int REG_RH_PARITY_ERRS = 'h1A0;
+  localparam int REG_METER_IVL = 'h154;
+  localparam int REG_METER_BUDGET = 'h158;
+  localparam int REG_RH_INJECT = 'h164;
+  localparam int IRQ_RH_BITS = 'hF10;
   localparam int APPLY_TIMING = 2;
   localparam int APPLY_TRACKER = 4;
   localparam int ROWS = 65536;
@@ -25,9 +31,29 @@
   int rh_threshold;
   int rh_window;
 
+  // tracker scoreboard: the C tracker and mitigation model driven from the row slots
+  import "DPI-C" function void tb_rh_sb_reset(input int reduced, input int armed);
+  import "DPI-C" function void tb_rh_sb_cycle(input longint cycle, input int apb_write_valid, input int apb_addr,
+                                              input int apb_data, input longint cmd0_0, input longint cmd0_1,
+                                              input int port0, input int port1, input int demand0,
+                                              input int demand1);
+  import "DPI-C" function void tb_rh_sb_phase(input int phase);
+  import "DPI-C" function void tb_rh_sb_escapes(input int phase, output longint eligible,
+                                                output longint mitigated, output longint escapes);
+  import "DPI-C" function int tb_rh_sb_register(input int addr);
+  import "DPI-C" function int tb_rh_sb_throttles_near_edge();
+  import "DPI-C" function int tb_rh_sb_throttled();
+  import "DPI-C" function int tb_rh_sb_fail_closed();
+  import "DPI-C" function int tb_rh_sb_mode(input int sub, input int rank, input int bg, input int bank,
+                                            input int row);
+  import "DPI-C" function int tb_rh_sb_pending();
+  import "DPI-C" function int tb_rh_sb_errors();
+  import "DPI-C" function void tb_rh_sb_summary();
+
   // ACT monitor
   bit rh_watch;
   bit demand_rows[longint];
+  int demand_port[longint];
   longint foreign_acts;
   longint acts_seen;
   longint last_act[longint];
@@ -106,23 +132,58 @@
     end
 
   // every line of a planned burst is a demand row
-  function automatic void note_line(longint line);
+  // a row asked for by two ports charges either, so it is marked with port -1
+  function automatic void note_line(longint line, int port);
     int sub;
     int addr;
     int decerr;
+    longint key;
     lh_map_dpi_decode(line, sub, addr, decerr);
-    if (!decerr)
-      demand_rows[row_key(sub, addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, (addr >> 7) & 16'hffff)] = 1'b1;
+    if (decerr) return;
+    key = row_key(sub, addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, (addr >> 7) & 16'hffff);
+    demand_rows[key] = 1'b1;
+    if (!demand_port.exists(key)) demand_port[key] = port;
+    else if (demand_port[key] != port) demand_port[key] = -1;
   endfunction
 
-  function automatic void note_demand(axi_burst burst);
-    foreach (burst.line[i]) note_line(burst.line[i]);
+  function automatic void note_demand(int port, axi_burst burst);
+    foreach (burst.line[i]) note_line(burst.line[i], port);
   endfunction
 
   function automatic void queue_demand(int port, axi_burst burst);
     agents[port].queue_burst(burst);
-    note_demand(burst);
+    note_demand(port, burst);
   endfunction
+
+  function automatic longint act_key(int sub, logic [`LH_CMD_W-1:0] word);
+    return row_key(sub, int'(word[`LH_C_RANK]), int'(word[`LH_C_BANK-1:`LH_C_BG]),
+                   int'(word[`LH_C_ROW-1:`LH_C_BANK]), int'(word[`LH_C_COL-1:`LH_C_ROW]));
+  endfunction
+
+  function automatic int act_port(int sub);
+    longint key;
+    if (sub >= SUBCH || phy_cmd0[sub][3:0] != `LH_OP_ACT) return 0;
+    key = act_key(sub, phy_cmd0[sub]);
+    return demand_port.exists(key) ? demand_port[key] : -1;
+  endfunction
+
+  function automatic int act_demand(int sub);
+    if (sub >= SUBCH || phy_cmd0[sub][3:0] != `LH_OP_ACT) return 0;
+    return int'(demand_rows.exists(act_key(sub, phy_cmd0[sub])));
+  endfunction
+
+  // armed in the tracker modes only, where every port's demand rows are noted
+  bit sb_armed;
+
+  always @(posedge clk)
+    if (!rst_n) begin
+      sb_armed = mode.len() > 3 && mode.substr(0, 2) == "rh_";
+      tb_rh_sb_reset(int'(REDUCED), int'(sb_armed));
+    end else if (sb_armed) begin
+      tb_rh_sb_cycle(cycle, int'(s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready),
+                     int'(s_apb_paddr), int'(s_apb_pwdata), longint'(phy_cmd0[0]), longint'(phy_cmd0[1]),
+                     act_port(0), act_port(1), act_demand(0), act_demand(1));
+    end
 
   // window boundaries that every rank has passed
   function automatic longint boundaries_passed();
@@ -214,7 +275,7 @@
   task automatic hammer(int port, int depth);
     int n;
     n = 0;
-    foreach (attack_lines[port][i]) note_line(attack_lines[port][i]);
+    foreach (attack_lines[port][i]) note_line(attack_lines[port][i], port);
     while (attack_on[port]) begin
       while (agents[port].read_queue.size() < depth && attack_lines[port].size() > 0) begin
         agents[port].queue_burst(line_burst(1'b0, port + 4 * (n % 2), attack_lines[port][n % attack_lines[port].size()], 0));
@@ -265,6 +326,48 @@
     apb_read(address, value);
   endtask
 
+  // counters and status against the scoreboard once its queues are empty
+  task automatic rh_scoreboard_check(string name);
+    int counters[8] = '{REG_RH_MIT_COUNT, REG_RH_MIT_SAMPLE, REG_RH_MIT_ACTS, REG_RH_TO_HEAVY,
+                        REG_RH_HEAVY_WINDOWS, REG_RH_TO_LIGHT, REG_RH_THROTTLES, REG_RH_PARITY_ERRS};
+    longint start;
+    int value;
+    int expected;
+    start = cycle;
+    while (tb_rh_sb_pending() != 0 && cycle - start < 20000) @(negedge clk);
+    if (tb_rh_sb_pending() != 0) begin
+      errors++;
+      $display("ERROR %0d predicted mitigations were never issued", tb_rh_sb_pending());
+    end
+    repeat (8) @(negedge clk);
+    foreach (counters[k]) begin
+      apb_read(counters[k], value);
+      expected = tb_rh_sb_register(counters[k]);
+      // a port throttled within a cycle of an interval edge may fall in either interval
+      if (counters[k] == REG_RH_THROTTLES && value != expected &&
+          value >= expected - tb_rh_sb_throttles_near_edge() && value <= expected + tb_rh_sb_throttles_near_edge())
+        expected = value;
+      if (value != expected) begin
+        errors++;
+        $display("ERROR register %h reads %0d, the tracker model gives %0d", counters[k], value, expected);
+      end
+    end
+    check_register(REG_RH_STATUS, 'hF3);
+    check_register(`LH_REG_IRQ_STATUS, IRQ_RH_BITS);
+    errors += tb_rh_sb_errors();
+    tb_rh_sb_summary();
+  endtask
+
+  task automatic check_register(int address, int mask);
+    int value;
+    apb_read(address, value);
+    if ((value & mask) != (tb_rh_sb_register(address) & mask)) begin
+      errors++;
+      $display("ERROR register %h reads %h under mask %h, the tracker model gives %h", address, value & mask,
+               mask, tb_rh_sb_register(address) & mask);
+    end
+  endtask
+
   // counters, oracle and ACT monitor at the end of a tracker test
   task automatic rh_report(string name);
     int mit_count;
@@ -276,6 +379,7 @@
     int stalls;
     int oracle_violations;
     int oracle_max;
+    rh_scoreboard_check(name);
     read_counter(REG_RH_MIT_COUNT, mit_count);
     read_counter(REG_RH_MIT_SAMPLE, mit_sample);
     read_counter(REG_RH_MIT_ACTS, mit_acts);
@@ -677,112 +781,114 @@
     end
   endtask
 
-  // heavy-mode escapes: aggressors four rows apart, so a mitigation names its aggressor. A run
-  // of T demand ACTs of one aggressor with no mitigation is an escape, which a valid
-  // configuration allows with probability (1 - p)^T per run.
-  task automatic run_rh_escape();
-    int aggressor_first;
-    int count;
-    int threshold;
-    int probability;
-    int runs;
-    int escapes;
-    int demand;
-    int mitigated;
-    int run_length[int];
-    int samples_before;
-    int samples_after;
-    real p;
-    real per_run;
-    real mean;
-    real tail;
+  // smallest count b with P(X > b) below 1e-4 for X binomial over n runs of escape probability q
+  function automatic int binomial_bound(longint n, real q);
     real term;
-    int bound;
-    real sigma;
-    aggressor_first = 20000;
-    count = 28;
-    threshold = 64;
-    probability = 8192;
-    rh_attack_setup(1, threshold, 16, probability, 8, 1'b1);
-    many_sided(0, aggressor_first, count, 4);
-    start_attack(0);
-    // measure once the sub-bank has spilled into HEAVY
-    begin
-      int to_heavy;
-      longint start;
-      start = cycle;
-      do begin
-        repeat (200) @(negedge clk);
-        read_counter(REG_RH_TO_HEAVY, to_heavy);
-      end while (to_heavy == 0 && cycle - start < 20000);
-      if (to_heavy == 0) begin
-        errors++;
-        $display("ERROR the attacked sub-bank did not reach HEAVY within 20000 cycles");
-      end
-    end
-    read_counter(REG_RH_MIT_SAMPLE, samples_before);
-    watch_log.delete();
-    wait_boundaries(4, 400000);
-    read_counter(REG_RH_MIT_SAMPLE, samples_after);
-    stop_attack(0, 20000);
-
-    runs = count;
-    escapes = 0;
-    demand = 0;
-    mitigated = 0;
-    foreach (watch_log[i]) begin
-      int row;
-      int offset;
-      row = watch_log[i];
-      offset = row - aggressor_first;
-      if (offset >= 0 && offset < 4 * count && offset % 4 == 0) begin
-        demand++;
-        run_length[row]++;
-        if (run_length[row] == threshold) begin
-          escapes++;
-          runs++;
-          run_length[row] = 0;
-        end
-      end else if (offset >= -1 && offset <= 4 * count && (offset % 4 + 4) % 4 != 2) begin
-        int aggressor;
-        aggressor = aggressor_first + 4 * ((offset + 1) / 4);
-        if (run_length.exists(aggressor) && run_length[aggressor] > 0) begin
-          mitigated++;
-          runs++;
-          run_length[aggressor] = 0;
-        end
-      end
-    end
-
-    p = real'(probability) / 65536.0;
-    per_run = (1.0 - p) ** threshold;
-    mean = real'(runs) * per_run;
-    // smallest count whose Poisson tail is below one in ten thousand
-    bound = 0;
-    term = $exp(-mean);
+    real tail;
+    int b;
+    term = (1.0 - q) ** real'(n);
     tail = 1.0 - term;
-    while (tail > 1.0e-4) begin
-      bound++;
-      term = term * mean / real'(bound);
+    b = 0;
+    while (tail > 1.0e-4 && b < n) begin
+      term = term * real'(n - b) / real'(b + 1) * q / (1.0 - q);
+      b++;
       tail -= term;
     end
-    sigma = $sqrt(real'(demand) * p * (1.0 - p));
+    return b;
+  endfunction
+
+  task automatic wait_heavy(longint limit);
+    int heavy_before;
+    int heavy_now;
+    longint start;
+    read_counter(REG_RH_TO_HEAVY, heavy_before);
+    start = cycle;
+    do begin
+      repeat (200) @(negedge clk);
+      read_counter(REG_RH_TO_HEAVY, heavy_now);
+    end while (heavy_now == heavy_before && cycle - start < limit);
+    if (heavy_now == heavy_before) begin
+      errors++;
+      $display("ERROR the attacked sub-bank did not reach HEAVY within %0d cycles", limit);
+    end
+  endtask
+
+  // heavy-mode escapes. In a sampled sub-bank (HEAVY, OVERLAP or failed closed, as the tracker
+  // model has it) a run of an aggressor's demand ACTs ends at the first victim ACT of a
+  // mitigation that it raised, and a run that reaches T without one is an escape, which a valid
+  // configuration allows with probability (1 - p)^T. Phase 1 rotates over 28 rows, phase 2
+  // hammers one row after a spill has made its sub-bank HEAVY.
+  task automatic run_rh_escape();
+    int threshold;
+    int probability;
+    int samples_before;
+    int samples_after;
+    longint eligible[3];
+    longint mitigated[3];
+    longint escapes[3];
+    longint all_eligible;
+    real p;
+    real q;
+    real sigma;
+    watchdog = 1500000;
+    threshold = 64;
+    probability = 8192;
+    p = real'(probability) / 65536.0;
+    q = (1.0 - p) ** threshold;
+    rh_attack_setup(1, threshold, 16, probability, 8, 1'b1);
+    read_counter(REG_RH_MIT_SAMPLE, samples_before);
+
+    many_sided(0, 20000, 28, 4);
+    start_attack(0);
+    wait_heavy(20000);
+    tb_rh_sb_phase(1);
+    wait_boundaries(4, 400000);
+    tb_rh_sb_phase(0);
+    stop_attack(0, 20000);
+
+    for (int round = 0; round < 4; round++) begin
+      many_sided(0, 24000 + 512 * round, 28, 4);
+      start_attack(0);
+      wait_heavy(20000);
+      stop_attack(0, 20000);
+      set_attack(0, {24000 + 512 * round + 201});
+      tb_rh_sb_phase(2);
+      start_attack(0);
+      wait_boundaries(2, 200000);
+      tb_rh_sb_phase(0);
+      stop_attack(0, 20000);
+    end
+    read_counter(REG_RH_MIT_SAMPLE, samples_after);
+
     rh_report("rh_escape");
-    $display("RH %s %0d demand ACTs, %0d runs ended by a mitigation, %0d escapes, bound %0d (mean %0.3f)",
-             test_name("rh_escape"), demand, mitigated, escapes, bound, mean);
+    // samples are compared with every sampled demand ACT since the setup, phases or not
+    tb_rh_sb_escapes(0, eligible[0], mitigated[0], escapes[0]);
+    all_eligible = eligible[0];
+    for (int phase = 1; phase <= 2; phase++) begin
+      int bound;
+      tb_rh_sb_escapes(phase, eligible[phase], mitigated[phase], escapes[phase]);
+      all_eligible += eligible[phase];
+      bound = binomial_bound(mitigated[phase] + escapes[phase], q);
+      $display("RH %s %s: %0d sampled demand ACTs, %0d runs ended by a mitigation, %0d escapes, binomial bound %0d",
+               test_name("rh_escape"), phase == 1 ? "rotating rows" : "one row", eligible[phase],
+               mitigated[phase], escapes[phase], bound);
+      if (escapes[phase] > bound) begin
+        errors++;
+        $display("ERROR %0d escapes, binomial bound %0d", escapes[phase], bound);
+      end
+      if (eligible[phase] < 1000) begin
+        errors++;
+        $display("ERROR only %0d demand ACTs in sampled sub-banks", eligible[phase]);
+      end
+    end
+    sigma = $sqrt(real'(all_eligible) * p * (1.0 - p));
     $display("RH %s %0d samples, expected %0.1f +- %0.1f", test_name("rh_escape"),
-             samples_after - samples_before, real'(demand) * p, sigma);
-    if (escapes > bound) begin
-      errors++;
-      $display("ERROR %0d escapes, binomial bound %0d", escapes, bound);
-    end
-    if (demand < 1000) begin
-      errors++;
-      $display("ERROR only %0d demand ACTs of the aggressors were seen", demand);
-    end
-    if (real'(samples_after - samples_before) > real'(demand) * p + 5.0 * sigma ||
-        real'(samples_after - samples_before) < real'(demand) * p - 5.0 * sigma) begin
+             samples_after - samples_before, real'(all_eligible) * p, sigma);
+    if (real'(samples_after - samples_before) > real'(all_eligible) * p + 5.0 * sigma ||
+        real'(samples_after - samples_before) < real'(all_eligible) * p - 5.0 * sigma) begin
       errors++;
       $display("ERROR sample count outside five standard deviations of the sampling probability");
     end
   endtask
+
+`include "tb_lh_top_rh_modes.sv"
