@@ -1269,6 +1269,11 @@ module tb_lh_top;
       "rh_benign": run_rh_benign();
       "rh_benign_bw": run_rh_benign_bandwidth(80.0);
       "rh_escape": run_rh_escape();
+      "rh_fail_closed": run_rh_fail_closed();
+      "rh_cfg_parity": run_rh_cfg_parity();
+      "rh_word_parity": run_rh_word_parity();
+      "rh_meter": run_rh_meter();
+      "rh_telemetry": run_rh_telemetry();
       default: begin
         errors++;
         $display("ERROR unknown mode %s", mode);
