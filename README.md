@@ -124,7 +124,8 @@ reason, and CI reports them as skipped. At the time of writing:
 - Every top-level tracker attack test (`top_rh_single`, `top_rh_double`,
   `top_rh_many`, `top_rh_rotate`, `top_rh_heavy_exit`, `top_rh_back_to_back`,
   `top_rh_thresholds`, `top_rh_refresh_bound`, `top_rh_radius2`,
-  `top_rh_benign_bw`, `top_rh_escape`) stops at its first mitigation: the
+  `top_rh_benign_bw`, `top_rh_escape`, `top_rh_fail_closed`, `top_rh_meter`,
+  `top_rh_telemetry`) stops at its first mitigation: the
   mitigation checker sees a mitigation ACT to a bank that had no queue entry
   in the cycle before. The cause is not found yet, so neither the disturbance
   oracle nor the benign-bandwidth target under attack (80%) has been met with
