@@ -150,9 +150,12 @@ Other known weaknesses and gaps:
 - Tracker stage C (24 tag compares, entry select, decrement-all) meets 320 MHz
   in a stand-alone synthesis of that stage only after buffering, with 30 ps of
   slack; with real wires it is expected to fail.
-- Metering, throttling, fail-closed operation and parity injection have no
-  test at the top level. The register test maps the tracker offsets but does
-  not check their behaviour.
+- At the top level, configuration and word parity (`top_rh_cfg_parity`,
+  `top_rh_word_parity`) pass with the tracker scoreboard. Refused applies,
+  fail-closed sampling, metering and the tracker register contents
+  (`top_rh_fail_closed`, `top_rh_meter`, `top_rh_telemetry`) need
+  mitigations and stop with the attack tests, so they have not been run past
+  their first mitigation.
 - A victim PRE after a mitigation ACT comes from the scheduler's closing
   logic, which can add up to about three cycles per victim over the
   specification's mitigation bound when `T_RAS` is below 3.
