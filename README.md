@@ -127,7 +127,12 @@ reason, and CI reports them as skipped. At the time of writing:
   `top_rh_benign_bw`, `top_rh_escape`, `top_rh_fail_closed`, `top_rh_meter`,
   `top_rh_telemetry`) stops at its first mitigation: the
   mitigation checker sees a mitigation ACT to a bank that had no queue entry
-  in the cycle before. The cause is not found yet, so neither the disturbance
+  in the cycle before. Run once with `+verilator+error+limit+100000`,
+  `top_rh_single` failed that assertion on each of its 372 mitigation ACTs
+  and on nothing else: the tracker scoreboard found every mitigation ACT as
+  predicted, within B_MIT (least slack 40 cycles), with the tracker counters
+  as the model gives them and no oracle violation. The cause is not found
+  yet, so neither the disturbance
   oracle nor the benign-bandwidth target under attack (80%) has been met with
   the tracker in place. Without the tracker, a benign port kept 39.5% of its
   bandwidth beside a 28-row many-sided attack.
