@@ -1370,6 +1370,11 @@ module tb_lh_top;
       "ecc_scrub_repair": run_ecc_scrub_repair();
       "ecc_scrub_race": run_ecc_scrub_race();
       "ecc_scrub_reset": run_ecc_scrub_reset();
+      "rh_fail_closed": run_rh_fail_closed();
+      "rh_cfg_parity": run_rh_cfg_parity();
+      "rh_word_parity": run_rh_word_parity();
+      "rh_meter": run_rh_meter();
+      "rh_telemetry": run_rh_telemetry();
       default: begin
         errors++;
         $display("ERROR unknown mode %s", mode);

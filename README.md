@@ -137,9 +137,15 @@ reason, and CI reports them as skipped. At the time of writing:
 - Every top-level tracker attack test (`top_rh_single`, `top_rh_double`,
   `top_rh_many`, `top_rh_rotate`, `top_rh_heavy_exit`, `top_rh_back_to_back`,
   `top_rh_thresholds`, `top_rh_refresh_bound`, `top_rh_radius2`,
-  `top_rh_benign_bw`, `top_rh_escape`) stops at its first mitigation: the
+  `top_rh_benign_bw`, `top_rh_escape`, `top_rh_fail_closed`, `top_rh_meter`,
+  `top_rh_telemetry`) stops at its first mitigation: the
   mitigation checker sees a mitigation ACT to a bank that had no queue entry
-  in the cycle before. The cause is not found yet, so neither the disturbance
+  in the cycle before. Run once with `+verilator+error+limit+100000`,
+  `top_rh_single` failed that assertion on each of its 372 mitigation ACTs
+  and on nothing else: the tracker scoreboard found every mitigation ACT as
+  predicted, within B_MIT (least slack 40 cycles), with the tracker counters
+  as the model gives them and no oracle violation. The cause is not found
+  yet, so neither the disturbance
   oracle nor the benign-bandwidth target under attack (80%) has been met with
   the tracker in place. Without the tracker, a benign port kept 39.5% of its
   bandwidth beside a 28-row many-sided attack.
@@ -168,9 +174,12 @@ Other known weaknesses and gaps:
 - Tracker stage C (24 tag compares, entry select, decrement-all) meets 320 MHz
   in a stand-alone synthesis of that stage only after buffering, with 30 ps of
   slack; with real wires it is expected to fail.
-- Metering, throttling, fail-closed operation and parity injection have no
-  test at the top level. The register test maps the tracker offsets but does
-  not check their behaviour.
+- At the top level, configuration and word parity (`top_rh_cfg_parity`,
+  `top_rh_word_parity`) pass with the tracker scoreboard. Refused applies,
+  fail-closed sampling, metering and the tracker register contents
+  (`top_rh_fail_closed`, `top_rh_meter`, `top_rh_telemetry`) need
+  mitigations and stop with the attack tests, so they have not been run past
+  their first mitigation.
 - `make formal` fails. In `lh_mit`, a widening trigger that lowers a head
   entry's range in the cycle in which the row picker takes that bank's offer
   is served against the widened low end, so the new lowest victim is never
