@@ -95,6 +95,20 @@ module lh_mit_chk #(
     end
     assign in_flight = 3'(demand_hist[0]) + 3'(demand_hist[1]) + 3'(demand_hist[2]) + 3'(demand_hist[3]);
 
+    // explicit history flops, because $past of a net declared in this loop returns a stale value
+    logic [2:0] count_q;
+    logic [2:0] in_flight_q;
+    logic hold_q;
+    logic busy_q;
+    logic push_q;
+    always_ff @(posedge clk) begin
+      count_q <= count;
+      in_flight_q <= in_flight;
+      hold_q <= bank_hold[b];
+      busy_q <= bank_busy[b];
+      push_q <= trig_here && !trig_widen;
+    end
+
     a_depth :
     assert property (@(posedge clk) disable iff (!rst_n) count <= 3'(DEPTH))
     else $error("lh_mit_chk: bank %0d queue holds %0d entries", b, count);
@@ -108,33 +122,29 @@ module lh_mit_chk #(
     else $error("lh_mit_chk: widening trigger of bank %0d without a head entry", b);
 
     a_hold :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) demand_act |-> !$past(bank_hold[b]))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) demand_act |-> !hold_q)
     else $error("lh_mit_chk: demand ACT to held bank %0d", b);
 
     // the hold rule worked out again from the issue register
     a_stall_rule :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     demand_act |-> $past(count) == 3'd0 && $past(in_flight) + 3'd1 <= 3'(DEPTH))
+                     demand_act |-> count_q == 3'd0 && in_flight_q + 3'd1 <= 3'(DEPTH))
     else $error("lh_mit_chk: demand ACT to bank %0d breaks the stall rule", b);
 
     a_cas_busy :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     col_cas && (col_bank == BANK_INDEX) |-> !$past(bank_busy[b]))
+                     col_cas && (col_bank == BANK_INDEX) |-> !busy_q)
     else $error("lh_mit_chk: demand CAS to mitigating bank %0d", b);
 
     a_mit_entry :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) mit_act |-> $past(count) != 3'd0)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) mit_act |-> count_q != 3'd0)
     else $error("lh_mit_chk: mitigation ACT to bank %0d without an entry", b);
 
     // victims ascend within an entry until it widens or retires
     logic armed;
     logic [`LH_ROW_W-1:0] last_row;
-    logic [2:0] count_q;
-    logic push_q;
     wire retired = {1'b0, count} < {1'b0, count_q} + 4'(push_q);
     always_ff @(posedge clk) begin
-      count_q <= count;
-      push_q <= trig_here && !trig_widen;
       if (!rst_n) begin
         armed <= 1'b0;
         last_row <= '0;
