@@ -225,13 +225,15 @@ it has ready CAS commands, and switches after ``RANK_RUN`` commands.
 Row pick
 ~~~~~~~~
 
-Row priority is: refresh at its postponement bound, mitigation activates,
-precharges and activates for demand entries in column priority order, refresh
-pull-in when idle. Power-down and self-refresh commands will join this picker
+Row priority is: refresh at its postponement bound, precharges of banks with
+mitigation work, mitigation activates, precharges and activates for demand
+entries in column priority order, refresh pull-in when idle. Power-down and self-refresh commands will join this picker
 as further requesters. Readiness vectors are registered, so readiness is ANDed with masks
 decoded from the issue register. A bank is closed in two steps: a registered
 closing bit masks CAS readiness to the bank first, and the PRE issues no
-earlier than the next cycle.
+earlier than the next cycle. A bank with mitigation work skips the closing bit
+and is precharged as soon as ``pre_ok`` allows, because ``bank_busy`` already
+masks its CAS readiness.
 
 A bank is closed for a miss of the current mode only when no hit of either mode
 is queued to its open row. A bank whose idle timer (``PAGE.IDLE_CLOSE``) has
@@ -820,9 +822,10 @@ The range is exhausted when its low end passes its high end.
 The progress of a bank follows from its readiness. While the head has a
 victim left, the bank is offered for ACT whenever ``act_allowed`` is set,
 which needs the bank closed and its timers met. ``bank_busy`` is one of the
-closing logic's reasons to close a bank, so the bank that a victim ACT opened,
-or that was open when the entry arrived, is precharged by the closing logic
-as soon as ``pre_ok`` and the closing bit allow. The head retires when its
+closing logic's reasons to close a bank. The bank that a victim ACT opened,
+or that was open when the entry arrived, is precharged as soon as ``pre_ok``
+allows, ahead of every mitigation ACT, so no other bank delays it by more than
+one PRE each. The head retires when its
 range is exhausted, the bank is closed and none of its own ACTs is in the
 issue register or the two stages after it, and no trigger of its own arrives
 in that cycle.
@@ -900,7 +903,8 @@ The demand activates see ``act_allowed`` without the held banks, and the
 scheduler exports ``act_allowed`` and its per-bank view of queued work to
 ``lh_mit``. ``bank_hold`` removes a
 bank from demand ACT, and ``bank_busy`` masks demand CAS readiness of the bank
-and adds it to the banks that the closing logic closes. ``lh_ref`` takes
+and makes the row picker precharge the bank, ahead of mitigation ACTs and
+without a closing bit. ``lh_ref`` takes
 ``cfg_rh_window`` (``RH_WINDOW.REFS``) and ends a window of a rank after that
 many refreshes in normal mode and twice as many in fine-granularity mode.
 

@@ -804,10 +804,11 @@ to a bank is also held while the free entries of its queue are fewer than the
 demand ACTs to that bank whose counting is not yet complete plus one, so that
 every trigger finds room. Nothing is ever dropped.
 
-The row slot takes, in order: a refresh at its postponement bound, mitigation
-commands (banks in round-robin order), precharges and activates for demand
-entries, and refresh pull-in. A refresh at its bound blocks mitigation ACTs to
-its target banks as it blocks demand ACTs.
+The row slot takes, in order: a refresh at its postponement bound, the PREs
+of banks whose queue holds an entry, mitigation ACTs (banks in round-robin
+order), precharges and activates for demand entries, and refresh pull-in. A
+refresh at its bound blocks mitigation ACTs to its target banks as it blocks
+demand ACTs.
 
 Bounds
 ~~~~~~
@@ -834,13 +835,20 @@ in a HEAVY sub-bank whose table is overwhelmed their counts can be decremented
 away, so their disturbance of the next rows out is bounded only by the
 sampling rate (at most 2 · RADIUS · p mitigation ACTs per demand ACT).
 
-Mitigation bound. With no refresh at its bound, the PRE of an entry's last
-victim issues at most B_MIT cycles after the ACT that raised its trigger, with
-B_MIT = 8 + T_WR + T_RP + V · (T_RC + T_RAS + T_RP + 2 · N_MIT + T_FAW), where
-V is the number of victim rows served by its bank from that ACT to the entry's
-retirement (of entries ahead of it and its own, widening included) and N_MIT
-the number of banks of the subchannel with mitigation work. Each refresh at
-its bound that blocks the bank meanwhile adds T_RFC1 + T_RP.
+Mitigation bound. The PRE of an entry's last victim issues at most B_MIT
+cycles after the ACT that raised its trigger, with
+
+B_MIT = 8 + T_WR + T_RAS + T_RP + V · (T_RC + T_RAS + T_RP + T_FAW + 2 +
+N_MIT · (2 + T_RRD_S + T_RRD_L)) + R
+
+where V is the number of victim rows served by its bank from that ACT to the
+entry's retirement (of entries ahead of it and its own, widening included),
+N_MIT the largest number of banks of the subchannel with mitigation work in
+that time, and R the cost of refresh. Each REFAB of the bank's rank in that
+time adds T_RFC1 + T_RP + T_RAS + T_WR + 8 to R, and each REFSB of the bank's
+index adds T_RFCSB + T_RP + T_RAS + T_WR + 8. A bank with mitigation work is
+precharged as soon as ``T_RAS`` allows and ahead of mitigation ACTs, so the
+bound needs no extra term for small ``T_RAS``.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -852,7 +860,7 @@ Requests that meet
   trigger widens the head entry.
 * A refresh at its bound with a full mitigation queue: the refresh issues
   first (its banks are precharged for it), and the mitigation resumes after
-  tRFC. The mitigation bound grows by T_RFC1 + T_RP for each such refresh.
+  tRFC. The refresh adds to the mitigation bound as above.
 * A tracker apply while ACTs are being counted: each ACT is counted under the
   configuration that is active in the cycle its update is made. An apply that
   makes sub-banks fresh HEAVY discards the update of an ACT made in the apply's

@@ -284,18 +284,27 @@ module lh_sched_row #(
   end
 
   // row command choice
+  // a bank with mitigation work is precharged without a closing bit, because bank_busy already
+  // masks its CAS readiness, and ahead of mitigation ACTs, which bounds how long it waits
   wire [BANKS-1:0] write_work = hit_wr_reg | miss_wr_reg;
+  wire [BANKS-1:0] mit_close = bank_busy & bank_open;
+  wire [BANKS-1:0] mit_pre_candidate = bank_busy & pre_ok;
   wire [BANKS-1:0] pre_candidate = closing_reg & pre_ok;
   reg [BANK_IDX_W-1:0] pre_bank;
+  reg [BANK_IDX_W-1:0] mit_pre_bank;
   reg [`LH_A_W-1:0] act_addr;
   reg [1:0] act_port;
   reg act_take;
 
   always @* begin
     pre_bank = {BANK_IDX_W{1'b0}};
+    mit_pre_bank = {BANK_IDX_W{1'b0}};
     for (b = BANKS - 1; b >= 0; b = b - 1) begin
       if (pre_candidate[b]) begin
         pre_bank = b[BANK_IDX_W-1:0];
+      end
+      if (mit_pre_candidate[b]) begin
+        mit_pre_bank = b[BANK_IDX_W-1:0];
       end
     end
 
@@ -352,7 +361,14 @@ module lh_sched_row #(
       end
     end
 
-    // mitigation activates
+    // mitigation precharges, then activates
+    if (!chosen && |mit_pre_candidate) begin
+      row_cmd[`LH_C_OP+:4] = `LH_OP_PRE;
+      row_cmd[`LH_C_BANK+:2] = mit_pre_bank[1:0];
+      row_cmd[`LH_C_BG+:`LH_BG_BITS] = mit_pre_bank[2+:`LH_BG_BITS];
+      row_cmd[`LH_C_RANK] = mit_pre_bank[BANK_IDX_W-1] & (RANKS > 1);
+      chosen = 1'b1;
+    end
     if (!chosen && mit_valid) begin
       row_cmd = mit_cmd;
       row_mit = 1'b1;
@@ -410,7 +426,7 @@ module lh_sched_row #(
     end
   endgenerate
 
-  assign closing = closing_reg;
+  assign closing = closing_reg | mit_close;
   assign rank_closing = rank_closing_reg;
   assign act_allowed = act_ok & ~ref_block & {BANKS{run}};
   assign bank_work = work_reg;

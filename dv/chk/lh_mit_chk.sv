@@ -9,6 +9,15 @@ module lh_mit_chk #(
     input logic                  clk,
     input logic                  rst_n,
     input logic [           4:0] cfg_row_bits,
+    input logic [           7:0] cfg_t_ras,
+    input logic [           7:0] cfg_t_rp,
+    input logic [           7:0] cfg_t_rc,
+    input logic [           7:0] cfg_t_rrd_s,
+    input logic [           7:0] cfg_t_rrd_l,
+    input logic [           7:0] cfg_t_faw,
+    input logic [           7:0] cfg_t_wr,
+    input logic [           9:0] cfg_t_rfc1,
+    input logic [           9:0] cfg_t_rfcsb,
     input logic [ `LH_CMD_W-1:0] cmd0,
     input logic                  cmd0_mit,
     input logic [ `LH_CMD_W-1:0] cmd1,
@@ -66,13 +75,42 @@ module lh_mit_chk #(
                    (trig_widen == mit_hist[2]))
   else $error("lh_mit_chk: trigger does not match the ACT three cycles earlier");
 
-  // mitigation ACTs of the run, for the log
+  // mitigation ACTs of the run and the longest entry, for the log
   longint mit_acts;
+  longint now;
+  longint worst_time;
+  longint worst_bound;
+  int busy_banks;
   always_ff @(posedge clk) begin
-    if (!rst_n) mit_acts <= 0;
-    else if (row_act && cmd0_mit) mit_acts <= mit_acts + 1;
+    if (!rst_n) begin
+      mit_acts <= 0;
+      now <= 0;
+    end else begin
+      if (row_act && cmd0_mit) mit_acts <= mit_acts + 1;
+      now <= now + 1;
+    end
   end
-  final $display("lh_mit_chk: %m issued %0d mitigation ACTs", mit_acts);
+  assign busy_banks = $countones(bank_busy);
+  initial begin
+    worst_time = 0;
+    worst_bound = 0;
+  end
+  final
+    $display("lh_mit_chk: %m issued %0d mitigation ACTs, longest entry %0d cycles from trigger ACT to last PRE (B_MIT %0d)",
+             mit_acts, worst_time, worst_bound);
+
+  // refresh commands and the cost that each adds to the mitigation bound
+  wire row_refab = (row_op == `LH_OP_REFAB);
+  wire row_refsb = (row_op == `LH_OP_REFSB);
+  wire row_pre = (row_op == `LH_OP_PRE);
+  wire row_preab = (row_op == `LH_OP_PREAB);
+  wire row_rank = cmd0[`LH_C_RANK];
+  longint refab_cost;
+  longint refsb_cost;
+  longint victim_cost;
+  assign refab_cost = longint'(cfg_t_rfc1) + longint'(cfg_t_rp) + longint'(cfg_t_ras) + longint'(cfg_t_wr) + 8;
+  assign refsb_cost = longint'(cfg_t_rfcsb) + longint'(cfg_t_rp) + longint'(cfg_t_ras) + longint'(cfg_t_wr) + 8;
+  assign victim_cost = longint'(cfg_t_rc) + longint'(cfg_t_ras) + longint'(cfg_t_rp) + longint'(cfg_t_faw) + 2;
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mit_idle |-> (queue_count == '0))
@@ -160,6 +198,68 @@ module lh_mit_chk #(
         if ((trig_here && trig_widen) || retired) armed <= 1'b0;
       end
     end
+
+    // mitigation bound, per queued entry from its trigger ACT to the last PRE before it retires
+    wire rank_here = (RANKS < 2) || (row_rank == BANK_INDEX[BANK_IDX_W-1]);
+    wire closed_here = (row_pre && (row_bank == BANK_INDEX)) || (row_preab && rank_here);
+    longint refresh_total;
+    longint victim_total;
+    longint last_close;
+    // one place more than the queue, because a retirement shows here a cycle late
+    longint entry_act[DEPTH+1];
+    longint entry_victims[DEPTH+1];
+    longint entry_refresh[DEPTH+1];
+    int entry_busy[DEPTH+1];
+    int entries;
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        refresh_total <= 0;
+        victim_total <= 0;
+        last_close <= 0;
+        entries <= 0;
+      end else begin
+        automatic int held = entries;
+        if (row_refab && rank_here) refresh_total <= refresh_total + refab_cost;
+        if (row_refsb && rank_here && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]))
+          refresh_total <= refresh_total + refsb_cost;
+        if (mit_act) victim_total <= victim_total + 1;
+        if (closed_here) last_close <= now;
+        for (int e = 0; e <= DEPTH; e++) if (busy_banks > entry_busy[e]) entry_busy[e] <= busy_banks;
+        if (retired && held > 0) begin
+          longint victims;
+          longint elapsed;
+          longint bound;
+          victims = victim_total - entry_victims[0];
+          elapsed = last_close - entry_act[0];
+          bound = 8 + longint'(cfg_t_wr) + longint'(cfg_t_ras) + longint'(cfg_t_rp) +
+              victims * (victim_cost + longint'(entry_busy[0]) *
+                         (2 + longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l))) +
+              refresh_total - entry_refresh[0];
+          if (elapsed > bound)
+            $error("lh_mit_chk: bank %0d entry of %0d victims ends %0d cycles after its trigger ACT, B_MIT %0d", b,
+                   victims, elapsed, bound);
+          if (elapsed > worst_time) begin
+            worst_time = elapsed;
+            worst_bound = bound;
+          end
+          for (int e = 0; e < DEPTH; e++) begin
+            entry_act[e] <= entry_act[e+1];
+            entry_victims[e] <= entry_victims[e+1];
+            entry_refresh[e] <= entry_refresh[e+1];
+            entry_busy[e] <= (busy_banks > entry_busy[e+1]) ? busy_banks : entry_busy[e+1];
+          end
+          held = held - 1;
+        end
+        if (trig_here && !trig_widen && held <= DEPTH) begin
+          entry_act[held] <= now - 3;
+          entry_victims[held] <= victim_total;
+          entry_refresh[held] <= refresh_total;
+          entry_busy[held] <= busy_banks;
+          held = held + 1;
+        end
+        entries <= held;
+      end
+    end
   end
 
 endmodule
@@ -168,6 +268,15 @@ bind lh_subch lh_mit_chk u_lh_mit_chk (
     .clk(clk),
     .rst_n(rst_n),
     .cfg_row_bits(cfg_map_row_bits),
+    .cfg_t_ras(cfg_t_ras),
+    .cfg_t_rp(cfg_t_rp),
+    .cfg_t_rc(cfg_t_rc),
+    .cfg_t_rrd_s(cfg_t_rrd_s),
+    .cfg_t_rrd_l(cfg_t_rrd_l),
+    .cfg_t_faw(cfg_t_faw),
+    .cfg_t_wr(cfg_t_wr),
+    .cfg_t_rfc1(cfg_t_rfc1),
+    .cfg_t_rfcsb(cfg_t_rfcsb),
     .cmd0(cmd0),
     .cmd0_mit(cmd0_mit),
     .cmd1(cmd1),
