@@ -839,9 +839,12 @@ commands and asks the closing logic to close it.
 
 Every cycle ``lh_mit`` offers at most one ACT, for the first bank after the
 last one served, in round-robin order, whose head has a victim left and whose
-``act_allowed`` is set. The offer is made from the queue flops and the
-registered readiness, and the row picker takes it after a refresh at its bound
-and the precharge-all for it, and ahead of every demand command. The port of
+``act_allowed`` is set. A bank is not offered in the cycle in which a widening
+trigger of its own arrives, because the widening moves the low end at the end
+of that cycle and the offer would name the old row. The offer is made from
+the queue flops and the registered readiness. The row picker takes it after a
+refresh at its bound, the precharge-all for it and the PREs of banks with
+mitigation work, and ahead of every demand command. The port of
 an issued mitigation ACT is the port of the offer that the picker took, which
 ``lh_mit`` keeps for one cycle.
 

@@ -205,7 +205,8 @@ module lh_mit #(
         end
       end
 
-      assign head_ready[gb] = has_head & ~exhausted;
+      // a widening moves the low end at the end of its cycle, so the head is not offered in it
+      assign head_ready[gb] = has_head & ~exhausted & ~widen;
       assign head_row[gb*ROW_W+:ROW_W] = low_reg[0][ROW_W-1:0];
       assign head_port[gb*2+:2] = port_reg[0];
       assign queue_count[gb*COUNT_W+:COUNT_W] = count_reg;
