@@ -97,6 +97,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 70.9% | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
 | benign generators (sequential, uniform random, Zipf), tracker-induced commands | 0 | 0 | `make test-top_rh_benign` |
+| bandwidth a benign port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 25.6% | `make test-top_rh_benign_bw` |
 | tracker against its reference model, trigger and event outputs cycle by cycle | no mismatch | no mismatch in 11 tests | `make test-lh_rh_random` and the other `lh_rh_*` tests |
 | ordering model | under 5 minutes | 3,387,462 states, no error, 2 to 3 minutes | `make model` |
 | tracker pipeline model (1 entry, 2 sub-banks, 2 rows, T 3, L 1) | under 5 minutes | 683,620 states, no error, about 2.5 minutes | `make model` |
@@ -121,18 +122,22 @@ run yet.
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and CI reports them as skipped. At the time of writing:
 
-- Every top-level tracker attack test (`top_rh_single`, `top_rh_double`,
-  `top_rh_many`, `top_rh_rotate`, `top_rh_heavy_exit`, `top_rh_back_to_back`,
-  `top_rh_thresholds`, `top_rh_refresh_bound`, `top_rh_radius2`,
-  `top_rh_benign_bw`, `top_rh_escape`) stops at its first mitigation: the
-  mitigation checker sees a mitigation ACT to a bank that had no queue entry
-  in the cycle before. The cause is not found yet, so neither the disturbance
-  oracle nor the benign-bandwidth target under attack (80%) has been met with
-  the tracker in place. Without the tracker, a benign port kept 39.5% of its
-  bandwidth beside a 28-row many-sided attack.
-- `top_refresh` and `top_reduced_refresh` passed before the tracker was wired
-  in. Their traffic, concentrated on the refreshing banks, now raises count
-  triggers and stops at the same mitigation check.
+- `top_rh_double`, `top_rh_heavy_exit`, `top_rh_back_to_back`,
+  `top_rh_thresholds` and `top_rh_radius2` stop on the mitigation checker's
+  victim order. A mitigation ACT offered in the cycle in which a widening
+  trigger of its bank arrived was issued with the old low end, and the entry
+  then stepped on from the lowered one, so one row of the widened range was
+  skipped. `lh_mit` no longer offers a bank in the cycle of its widening.
+  The fix has been simulated only in a scratch testbench of `lh_mit`, and
+  these tests have not been run again since.
+- `top_rh_benign_bw`: the benign port keeps 25.6% of its unattacked
+  bandwidth beside the 28-row many-sided attack, against the target of 80%.
+  It kept 39.5% before the tracker was wired in, so most of the loss comes
+  from how the scheduler serves the attacker's single-bank stream. That cause
+  is not found yet.
+- `top_reduced_refresh` stopped at its first mitigation on the checker's
+  stale history, which is fixed (`top_refresh` passes), but the reduced build
+  has not been run again since.
 - `top_reduced_seq_bw`: 84.0% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 
@@ -152,9 +157,12 @@ Other known weaknesses and gaps:
 - Metering, throttling, fail-closed operation and parity injection have no
   test at the top level. The register test maps the tracker offsets but does
   not check their behaviour.
-- A victim PRE after a mitigation ACT comes from the scheduler's closing
-  logic, which can add up to about three cycles per victim over the
-  specification's mitigation bound when `T_RAS` is below 3.
+- The mitigation bound of the interface specification is argued from the
+  row picker's order, not proved. Round-robin order among the banks with
+  mitigation work may let a bank of another rank or bank group go first more
+  than once while `T_RRD_S`, `T_RRD_L` or `T_FAW` holds a bank back.
+  `lh_mit_chk` checks the bound for every entry, but only in the
+  configurations that the tests run.
 - The mutant rows of lh_bank, lh_ref, lh_phy and lh_sched are drawn in
   `dv/mutants/table.tsv` but not run in CI. Each needs its own build of the
   subchannel testbench (about 7 minutes at -O0 on a loaded machine), after
