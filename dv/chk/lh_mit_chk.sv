@@ -17,6 +17,9 @@ module lh_mit_chk #(
     input logic [           7:0] cfg_t_wr,
     input logic [           9:0] cfg_t_rfc1,
     input logic [     RANKS-1:0] ref_urgent,
+    input logic [           7:0] cfg_t_rrd_s,
+    input logic [           7:0] cfg_t_rrd_l,
+    input logic [           9:0] cfg_t_rfcsb,
     input logic [ `LH_CMD_W-1:0] cmd0,
     input logic                  cmd0_mit,
     input logic [ `LH_CMD_W-1:0] cmd1,
@@ -75,13 +78,42 @@ module lh_mit_chk #(
                    (trig_widen == mit_hist[2]))
   else $error("lh_mit_chk: trigger does not match the ACT three cycles earlier");
 
-  // mitigation ACTs of the run, for the log
+  // mitigation ACTs of the run and the longest entry, for the log
   longint mit_acts;
+  longint now;
+  longint worst_time;
+  longint worst_bound;
+  int busy_banks;
   always_ff @(posedge clk) begin
-    if (!rst_n) mit_acts <= 0;
-    else if (row_act && cmd0_mit) mit_acts <= mit_acts + 1;
+    if (!rst_n) begin
+      mit_acts <= 0;
+      now <= 0;
+    end else begin
+      if (row_act && cmd0_mit) mit_acts <= mit_acts + 1;
+      now <= now + 1;
+    end
   end
-  final $display("lh_mit_chk: %m issued %0d mitigation ACTs", mit_acts);
+  assign busy_banks = $countones(bank_busy);
+  initial begin
+    worst_time = 0;
+    worst_bound = 0;
+  end
+  final
+    $display("lh_mit_chk: %m issued %0d mitigation ACTs, longest entry %0d cycles from trigger ACT to last PRE (B_MIT %0d)",
+             mit_acts, worst_time, worst_bound);
+
+  // refresh commands and the cost that each adds to the mitigation bound
+  wire row_refab = (row_op == `LH_OP_REFAB);
+  wire row_refsb = (row_op == `LH_OP_REFSB);
+  wire row_pre = (row_op == `LH_OP_PRE);
+  wire row_preab = (row_op == `LH_OP_PREAB);
+  wire row_rank = cmd0[`LH_C_RANK];
+  longint refab_cost;
+  longint refsb_cost;
+  longint victim_cost;
+  assign refab_cost = longint'(cfg_t_rfc1) + longint'(cfg_t_rp) + longint'(cfg_t_ras) + longint'(cfg_t_wr) + 8;
+  assign refsb_cost = longint'(cfg_t_rfcsb) + longint'(cfg_t_rp) + longint'(cfg_t_ras) + longint'(cfg_t_wr) + 8;
+  assign victim_cost = longint'(cfg_t_rc) + longint'(cfg_t_ras) + longint'(cfg_t_rp) + longint'(cfg_t_faw) + 2;
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mit_idle |-> (queue_count == '0))
@@ -105,9 +137,12 @@ module lh_mit_chk #(
   wire row_ref = (row_op == `LH_OP_REFAB) || (row_op == `LH_OP_REFSB);
 
   function automatic longint mit_bound(longint victims, longint busy, longint refreshes);
-    return 8 + longint'(cfg_t_wr) + longint'(cfg_t_rp) +
-        victims * (longint'(cfg_t_rc) + longint'(cfg_t_ras) + longint'(cfg_t_rp) + 2 * busy +
-                   longint'(cfg_t_faw)) + refreshes * (longint'(cfg_t_rfc1) + longint'(cfg_t_rp));
+    return 8 + longint'(cfg_t_wr) + longint'(cfg_t_ras) + longint'(cfg_t_rp) +
+        victims * (longint'(cfg_t_rc) + longint'(cfg_t_ras) + longint'(cfg_t_rp) +
+                   longint'(cfg_t_faw) + 2 +
+                   busy * (2 + longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l))) +
+        refreshes * (longint'(cfg_t_rfc1) + longint'(cfg_t_rp) + longint'(cfg_t_ras) +
+                     longint'(cfg_t_wr) + 8);
   endfunction
 
   // per bank: room, stall rule, busy masking and victim order
@@ -127,6 +162,20 @@ module lh_mit_chk #(
     end
     assign in_flight = 3'(demand_hist[0]) + 3'(demand_hist[1]) + 3'(demand_hist[2]) + 3'(demand_hist[3]);
 
+    // explicit history flops, because $past of a net declared in this loop returns a stale value
+    logic [2:0] count_q;
+    logic [2:0] in_flight_q;
+    logic hold_q;
+    logic busy_q;
+    logic push_q;
+    always_ff @(posedge clk) begin
+      count_q <= count;
+      in_flight_q <= in_flight;
+      hold_q <= bank_hold[b];
+      busy_q <= bank_busy[b];
+      push_q <= trig_here && !trig_widen;
+    end
+
     a_depth :
     assert property (@(posedge clk) disable iff (!rst_n) count <= 3'(DEPTH))
     else $error("lh_mit_chk: bank %0d queue holds %0d entries", b, count);
@@ -140,33 +189,29 @@ module lh_mit_chk #(
     else $error("lh_mit_chk: widening trigger of bank %0d without a head entry", b);
 
     a_hold :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) demand_act |-> !$past(bank_hold[b]))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) demand_act |-> !hold_q)
     else $error("lh_mit_chk: demand ACT to held bank %0d", b);
 
     // the hold rule worked out again from the issue register
     a_stall_rule :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     demand_act |-> $past(count) == 3'd0 && $past(in_flight) + 3'd1 <= 3'(DEPTH))
+                     demand_act |-> count_q == 3'd0 && in_flight_q + 3'd1 <= 3'(DEPTH))
     else $error("lh_mit_chk: demand ACT to bank %0d breaks the stall rule", b);
 
     a_cas_busy :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     col_cas && (col_bank == BANK_INDEX) |-> !$past(bank_busy[b]))
+                     col_cas && (col_bank == BANK_INDEX) |-> !busy_q)
     else $error("lh_mit_chk: demand CAS to mitigating bank %0d", b);
 
     a_mit_entry :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) mit_act |-> $past(count) != 3'd0)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) mit_act |-> count_q != 3'd0)
     else $error("lh_mit_chk: mitigation ACT to bank %0d without an entry", b);
 
     // victims ascend within an entry until it widens or retires
     logic armed;
     logic [`LH_ROW_W-1:0] last_row;
-    logic [2:0] count_q;
-    logic push_q;
     wire retired = {1'b0, count} < {1'b0, count_q} + 4'(push_q);
     always_ff @(posedge clk) begin
-      count_q <= count;
-      push_q <= trig_here && !trig_widen;
       if (!rst_n) begin
         armed <= 1'b0;
         last_row <= '0;
@@ -193,7 +238,7 @@ module lh_mit_chk #(
     logic [2:0] served_hist;
     wire bank_rank = (RANKS > 1) ? row_wide[BANK_IDX_W-1] : 1'b0;
     wire my_rank = (RANKS > 1) ? BANK_INDEX[BANK_IDX_W-1] : 1'b0;
-    wire urgent_refresh = row_ref && (bank_rank == my_rank) && urgent_q[my_rank];
+    wire rank_refresh = row_ref && (bank_rank == my_rank);
 
     // victims at offsets -2, -1, +1 and +2 from the aggressor, inside the radius and the bank
     function automatic logic [3:0] victims_of(int aggressor);
@@ -255,7 +300,7 @@ module lh_mit_chk #(
         foreach (born_q[e]) begin
           if (mit_act) victims_q[e] = victims_q[e] + 1;
           if (busy_banks > busy_q[e]) busy_q[e] = busy_banks;
-          if (urgent_refresh) refresh_q[e] = refresh_q[e] + 1;
+          if (rank_refresh) refresh_q[e] = refresh_q[e] + 1;
         end
         if (mit_act && (row_q.size() != 0) && (offset_of(row_q[0], int'(row_row)) >= 0)) begin
           owed_q[0][offset_of(row_q[0], int'(row_row))] = 1'b0;
@@ -294,7 +339,7 @@ module lh_mit_chk #(
         last_event <= cycle;
         gap_refreshes <= 0;
         gap_first <= !rst_n || (count == 3'd0);
-      end else if (urgent_refresh) begin
+      end else if (rank_refresh) begin
         gap_refreshes <= gap_refreshes + 1;
       end
     end
@@ -320,6 +365,68 @@ module lh_mit_chk #(
     a_progress :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !head_late)
     else $error("lh_mit_chk: bank %0d head entry overdue", b);
+
+    // mitigation bound, per queued entry from its trigger ACT to the last PRE before it retires
+    wire rank_here = (RANKS < 2) || (row_rank == BANK_INDEX[BANK_IDX_W-1]);
+    wire closed_here = (row_pre && (row_bank == BANK_INDEX)) || (row_preab && rank_here);
+    longint refresh_total;
+    longint victim_total;
+    longint last_close;
+    // one place more than the queue, because a retirement shows here a cycle late
+    longint entry_act[DEPTH+1];
+    longint entry_victims[DEPTH+1];
+    longint entry_refresh[DEPTH+1];
+    int entry_busy[DEPTH+1];
+    int entries;
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        refresh_total <= 0;
+        victim_total <= 0;
+        last_close <= 0;
+        entries <= 0;
+      end else begin
+        automatic int held = entries;
+        if (row_refab && rank_here) refresh_total <= refresh_total + refab_cost;
+        if (row_refsb && rank_here && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]))
+          refresh_total <= refresh_total + refsb_cost;
+        if (mit_act) victim_total <= victim_total + 1;
+        if (closed_here) last_close <= now;
+        for (int e = 0; e <= DEPTH; e++) if (busy_banks > entry_busy[e]) entry_busy[e] <= busy_banks;
+        if (retired && held > 0) begin
+          longint victims;
+          longint elapsed;
+          longint bound;
+          victims = victim_total - entry_victims[0];
+          elapsed = last_close - entry_act[0];
+          bound = 8 + longint'(cfg_t_wr) + longint'(cfg_t_ras) + longint'(cfg_t_rp) +
+              victims * (victim_cost + longint'(entry_busy[0]) *
+                         (2 + longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l))) +
+              refresh_total - entry_refresh[0];
+          if (elapsed > bound)
+            $error("lh_mit_chk: bank %0d entry of %0d victims ends %0d cycles after its trigger ACT, B_MIT %0d", b,
+                   victims, elapsed, bound);
+          if (elapsed > worst_time) begin
+            worst_time = elapsed;
+            worst_bound = bound;
+          end
+          for (int e = 0; e < DEPTH; e++) begin
+            entry_act[e] <= entry_act[e+1];
+            entry_victims[e] <= entry_victims[e+1];
+            entry_refresh[e] <= entry_refresh[e+1];
+            entry_busy[e] <= (busy_banks > entry_busy[e+1]) ? busy_banks : entry_busy[e+1];
+          end
+          held = held - 1;
+        end
+        if (trig_here && !trig_widen && held <= DEPTH) begin
+          entry_act[held] <= now - 3;
+          entry_victims[held] <= victim_total;
+          entry_refresh[held] <= refresh_total;
+          entry_busy[held] <= busy_banks;
+          held = held + 1;
+        end
+        entries <= held;
+      end
+    end
   end
 
 endmodule
@@ -336,6 +443,9 @@ bind lh_subch lh_mit_chk u_lh_mit_chk (
     .cfg_t_wr(cfg_t_wr),
     .cfg_t_rfc1(cfg_t_rfc1),
     .ref_urgent(ref_urgent),
+    .cfg_t_rrd_s(cfg_t_rrd_s),
+    .cfg_t_rrd_l(cfg_t_rrd_l),
+    .cfg_t_rfcsb(cfg_t_rfcsb),
     .cmd0(cmd0),
     .cmd0_mit(cmd0_mit),
     .cmd1(cmd1),
