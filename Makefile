@@ -33,7 +33,7 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model mutants clean synth
 all: lint test elab
 
 test:
@@ -74,6 +74,10 @@ formal:
 		|| (tail -20 $(BUILD)/formal/tb_lh_rh_seq.build.log; exit 1)
 	@$(BUILD)/formal/tb_lh_rh_seq/Vtb_lh_rh_seq +seed=7 | tee $(BUILD)/formal/tb_lh_rh_seq.log | tail -3; \
 		grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log
+
+# ASAP7 synthesis of the full build and its slow-corner timing (outside CI)
+synth:
+	syn/synth.sh
 
 mutants:
 	MUTANT_JOBS=$(or $(MUTANT_JOBS),4) scripts/mutants.sh ci

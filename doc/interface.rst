@@ -158,9 +158,20 @@ code   name    slot  meaning
 Write data for a WR or WRA issued in cycle n is presented on ``m_phyS_wdata``
 with ``m_phyS_wdata_valid`` in cycle n + WL, where WL is ``LAT.WL``. Read data
 for an RD or RDA issued in cycle n is expected on ``m_phyS_rdata`` with
-``m_phyS_rdata_valid`` in cycle n + RL, where RL is ``LAT.RL``. WL must be at
-least 4 and RL at least 2. At most one read burst can be expected per cycle,
+``m_phyS_rdata_valid`` in cycle n + RL, where RL is ``LAT.RL``. WL must be 4
+to 16 and RL at least 2. At most one read burst can be expected per cycle,
 because at most one column command issues per cycle.
+
+The WL range covers DDR5 at 5,120 MT/s and the PHY. WL is the DRAM's part, the
+CAS write latency CWL (CL - 2) counted from the column slot at phase 4, plus
+the number of cycles by which the PHY's command path is longer than its
+write-data path. With CL at most 52 nCK, CWL is at most 50 nCK, so the burst
+starts at most 54 nCK after the start of cycle n, in cycle n + 6 at the latest:
+the DRAM's part is at most 6. The range leaves up to 10 cycles for the PHY's
+part (3 in the test configuration, where CWL 40 puts the burst in cycle n + 5
+and WL is 8). WL is at least 4 because the burst is merged and encoded in
+cycles n + 2 and n + 3. The controller holds each burst for WL - 4 cycles, so
+up to 12 bursts are in flight, and ``APPLY.TIMING`` refuses WL outside 4 to 16.
 
 Burst layout
 ~~~~~~~~~~~~
@@ -490,7 +501,7 @@ quiescent, and then the pending bit clears and the ports accept requests again.
 An invalid map is refused at that point: the active map stays, ``MAP_REFUSED``
 and ``IRQ_STATUS.APPLY_REFUSED`` are set. A valid apply clears its refused bit.
 Timing values are checked as follows: every ``T_`` value must be at least 1,
-WL at least 4 and RL at least 2, ``T_REFI`` and ``T_REFI2`` at least 64,
+WL 4 to 16 and RL at least 2, ``T_REFI`` and ``T_REFI2`` at least 64,
 ``REF_CTRL.POSTPONE`` and ``REF_CTRL.PULLIN`` 1 to 4 in normal mode and 1 to 8
 in fine-granularity mode, and with same-bank refresh ``T_REFI2`` at least four
 times ``T_RFCSB``. A

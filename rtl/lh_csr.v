@@ -154,6 +154,8 @@ module lh_csr (
   localparam [15:0] REFI_MIN = 16'd64;
   localparam [5:0] RL_MIN = 6'd2;
   localparam [5:0] WL_MIN = 6'd4;
+  // the PHY write-data delay holds WL - 4 bursts, sized for WL up to 16
+  localparam [5:0] WL_MAX = 6'd16;
   localparam [3:0] REF_BOUND_NORMAL = 4'd4;
   localparam [3:0] REF_BOUND_FGR = 4'd8;
 
@@ -603,6 +605,7 @@ module lh_csr (
       && (timing_shadow_next[TM_REFI2+:16] >= REFI_MIN)
       && (timing_shadow_next[TM_RL+:6] >= RL_MIN)
       && (timing_shadow_next[TM_WL+:6] >= WL_MIN)
+      && (timing_shadow_next[TM_WL+:6] <= WL_MAX)
       && ref_bounds_valid
       && ref_sb_fits;
 

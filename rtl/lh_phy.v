@@ -28,21 +28,31 @@ module lh_phy (
   localparam SLOTS = 64;
   localparam OP_W = 4;
 
-  // the encoder delivers a write burst three cycles after its WR
+  // the encoder delivers a write burst three cycles after its WR, and LAT.WL is 4 to 16
+  // (the apply check refuses more), so a burst waits at most MAX_WL - MIN_WL cycles
   localparam [LAT_W-1:0] MIN_WL = 6'd4;
+  localparam [LAT_W-1:0] MAX_WL = 6'd16;
+  localparam PEND = MAX_WL - MIN_WL;
+  // a delay slot is read PEND cycles after its write at most, so one more slot than
+  // PEND keeps a write and the read of the same cycle on different words
+  localparam DLY_W = 4;
+  localparam DLY_SLOTS = 1 << DLY_W;
 
   // write data delay
-  reg  [         LAT_W-1:0] time_reg;
-  reg  [         SLOTS-1:0] wr_pending_reg;
-  reg  [         SLOTS-1:0] wr_pending_next;
+  reg  [         DLY_W-1:0] time_reg;
+  reg  [          PEND-1:0] wr_pending_reg;
+  reg  [          PEND-1:0] wr_pending_next;
+  wire [     DLY_SLOTS-1:0] wr_pending_pad;
+  wire                      wr_delay_unused;
   reg                       wdata_valid_reg;
   reg                       wdata_valid_next;
   reg                       wdata_bypass_reg;
   reg  [   `LH_BURST_W-1:0] bypass_burst_reg;
   wire                      wr_busy;
   wire [         LAT_W-1:0] wr_delay;
+  wire [         DLY_W-1:0] wr_delay_short;
   wire                      wl_minimum;
-  wire [         LAT_W-1:0] delay_rd_addr;
+  wire [         DLY_W-1:0] delay_rd_addr;
   wire                      delay_rd_en;
   wire [   `LH_BURST_W-1:0] delay_rd_data;
 
@@ -91,13 +101,16 @@ module lh_phy (
 
   // write data: slot written at n+3 and read at n+WL-1, WL of 4 takes the bypass
   assign wr_delay = cfg_lat_wl - MIN_WL;
+  assign wr_delay_short = wr_delay[DLY_W-1:0];
+  assign wr_delay_unused = ^wr_delay[LAT_W-1:DLY_W];
   assign wl_minimum = (cfg_lat_wl <= MIN_WL);
-  assign delay_rd_addr = time_reg - wr_delay;
-  assign delay_rd_en = !wl_minimum && wr_pending_reg[wr_delay-1];
+  assign delay_rd_addr = time_reg - wr_delay_short;
+  assign wr_pending_pad = {{(DLY_SLOTS - PEND) {1'b0}}, wr_pending_reg};
+  assign delay_rd_en = !wl_minimum && wr_pending_pad[wr_delay_short-1'b1];
 
   always @(*) begin
-    wr_pending_next  = {wr_pending_reg[SLOTS-2:0], enc_valid};
-    wdata_valid_next = wl_minimum ? enc_valid : wr_pending_reg[wr_delay-1];
+    wr_pending_next  = {wr_pending_reg[PEND-2:0], enc_valid};
+    wdata_valid_next = wl_minimum ? enc_valid : wr_pending_pad[wr_delay_short-1'b1];
   end
 
   // time only has to advance while a burst waits in the delay line
@@ -105,8 +118,8 @@ module lh_phy (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      time_reg       <= {LAT_W{1'b0}};
-      wr_pending_reg <= {SLOTS{1'b0}};
+      time_reg       <= {DLY_W{1'b0}};
+      wr_pending_reg <= {PEND{1'b0}};
     end else if (wr_busy) begin
       time_reg       <= time_reg + 1'b1;
       wr_pending_reg <= wr_pending_next;
@@ -131,8 +144,8 @@ module lh_phy (
 
   lh_ram_1r1w #(
       .WIDTH    (`LH_BURST_W),
-      .DEPTH    (SLOTS),
-      .ADDR_W   (LAT_W),
+      .DEPTH    (DLY_SLOTS),
+      .ADDR_W   (DLY_W),
       .MASK_GRAN(`LH_BURST_W)
   ) u_wdata_delay (
       .clk    (clk),

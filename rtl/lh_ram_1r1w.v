@@ -24,86 +24,98 @@ module lh_ram_1r1w #(
     end
   endgenerate
 
+  // the ASAP7 build places arrays over 4,096 bits in fakeregfile tiles (1R1W, bit write
+  // mask, registered read), and keeps smaller ones in flops
 `ifdef LH_ASAP7_RAM
-  // register-file tiles, each 46 bits wide for 32 words or 64 bits for deeper arrays
-  localparam TILE_W = (DEPTH <= 32) ? 46 : 64;
-  localparam TILE_D = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
-  localparam TILE_A = (DEPTH <= 32) ? 5 : ((DEPTH <= 64) ? 6 : 7);
-  localparam TILES = (WIDTH + TILE_W - 1) / TILE_W;
-  localparam PAD_W = TILES * TILE_W;
-
-  wire [PAD_W-1:0] pad_data;
-  wire [PAD_W-1:0] pad_mask;
-  wire [PAD_W-1:0] pad_q;
-  wire [TILE_A-1:0] tile_wr_addr;
-  wire [TILE_A-1:0] tile_rd_addr;
-
-  assign pad_data = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
-  assign pad_mask = {{(PAD_W - WIDTH) {1'b0}}, bit_mask};
-  assign tile_wr_addr = {{(TILE_A - ADDR_W) {1'b0}}, wr_addr};
-  assign tile_rd_addr = {{(TILE_A - ADDR_W) {1'b0}}, rd_addr};
-  assign rd_data = pad_q[WIDTH-1:0];
+  localparam USE_TILES = (WIDTH * DEPTH > 4096);
+`else
+  localparam USE_TILES = 0;
+`endif
 
   generate
-    for (g = 0; g < TILES; g = g + 1) begin : g_tile
-      if (TILE_D == 32) begin : g_32x46
-        fakeregfile_32x46 u_tile (
-            .rdata_out(pad_q[g*TILE_W+:TILE_W]),
-            .raddr_in (tile_rd_addr),
-            .ren_in   (rd_en),
-            .wdata_in (pad_data[g*TILE_W+:TILE_W]),
-            .waddr_in (tile_wr_addr),
-            .wen_in   (wr_en),
-            .wmask_in (pad_mask[g*TILE_W+:TILE_W]),
-            .rclk     (clk),
-            .wclk     (clk)
-        );
-      end else if (TILE_D == 64) begin : g_64x64
-        fakeregfile_64x64 u_tile (
-            .rdata_out(pad_q[g*TILE_W+:TILE_W]),
-            .raddr_in (tile_rd_addr),
-            .ren_in   (rd_en),
-            .wdata_in (pad_data[g*TILE_W+:TILE_W]),
-            .waddr_in (tile_wr_addr),
-            .wen_in   (wr_en),
-            .wmask_in (pad_mask[g*TILE_W+:TILE_W]),
-            .rclk     (clk),
-            .wclk     (clk)
-        );
-      end else begin : g_128x64
-        fakeregfile_128x64 u_tile (
-            .rdata_out(pad_q[g*TILE_W+:TILE_W]),
-            .raddr_in (tile_rd_addr),
-            .ren_in   (rd_en),
-            .wdata_in (pad_data[g*TILE_W+:TILE_W]),
-            .waddr_in (tile_wr_addr),
-            .wen_in   (wr_en),
-            .wmask_in (pad_mask[g*TILE_W+:TILE_W]),
-            .rclk     (clk),
-            .wclk     (clk)
-        );
+    if (USE_TILES) begin : g_tiles
+`ifdef LH_ASAP7_RAM
+      // register-file tiles, each 46 bits wide for up to 32 words, 64 bits for deeper arrays
+      localparam TILE_W = (DEPTH <= 32) ? 46 : 64;
+      localparam TILE_D = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
+      localparam TILE_A = (DEPTH <= 32) ? 5 : ((DEPTH <= 64) ? 6 : 7);
+      localparam TILES = (WIDTH + TILE_W - 1) / TILE_W;
+      localparam PAD_W = TILES * TILE_W;
+
+      wire [PAD_W-1:0] pad_data;
+      wire [PAD_W-1:0] pad_mask;
+      wire [PAD_W-1:0] pad_q;
+      wire [TILE_A-1:0] tile_wr_addr;
+      wire [TILE_A-1:0] tile_rd_addr;
+      wire pad_unused;
+
+      assign pad_data = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+      assign pad_mask = {{(PAD_W - WIDTH) {1'b0}}, bit_mask};
+      assign tile_wr_addr = {{(TILE_A - ADDR_W) {1'b0}}, wr_addr};
+      assign tile_rd_addr = {{(TILE_A - ADDR_W) {1'b0}}, rd_addr};
+      assign rd_data = pad_q[WIDTH-1:0];
+      assign pad_unused = ^pad_q;
+
+      for (g = 0; g < TILES; g = g + 1) begin : g_tile
+        if (TILE_D == 32) begin : g_32x46
+          fakeregfile_32x46 u_tile (
+              .rdata_out(pad_q[g*TILE_W+:TILE_W]),
+              .raddr_in (tile_rd_addr),
+              .ren_in   (rd_en),
+              .wdata_in (pad_data[g*TILE_W+:TILE_W]),
+              .waddr_in (tile_wr_addr),
+              .wen_in   (wr_en),
+              .wmask_in (pad_mask[g*TILE_W+:TILE_W]),
+              .rclk     (clk),
+              .wclk     (clk)
+          );
+        end else if (TILE_D == 64) begin : g_64x64
+          fakeregfile_64x64 u_tile (
+              .rdata_out(pad_q[g*TILE_W+:TILE_W]),
+              .raddr_in (tile_rd_addr),
+              .ren_in   (rd_en),
+              .wdata_in (pad_data[g*TILE_W+:TILE_W]),
+              .waddr_in (tile_wr_addr),
+              .wen_in   (wr_en),
+              .wmask_in (pad_mask[g*TILE_W+:TILE_W]),
+              .rclk     (clk),
+              .wclk     (clk)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_tile (
+              .rdata_out(pad_q[g*TILE_W+:TILE_W]),
+              .raddr_in (tile_rd_addr),
+              .ren_in   (rd_en),
+              .wdata_in (pad_data[g*TILE_W+:TILE_W]),
+              .waddr_in (tile_wr_addr),
+              .wen_in   (wr_en),
+              .wmask_in (pad_mask[g*TILE_W+:TILE_W]),
+              .rclk     (clk),
+              .wclk     (clk)
+          );
+        end
       end
+`endif
+    end else begin : g_flops
+      // behavioural array, read data registered
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
+
+      always @(posedge clk) begin
+        if (wr_en) begin
+          mem_reg[wr_addr] <= (mem_reg[wr_addr] & ~bit_mask) | (wr_data & bit_mask);
+        end
+      end
+
+      // a read of the word written in the same cycle returns the old word
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_data_reg <= mem_reg[rd_addr];
+        end
+      end
+
+      assign rd_data = rd_data_reg;
     end
   endgenerate
-`else
-  // behavioural array, read data registered
-  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
-  reg [WIDTH-1:0] rd_data_reg;
-
-  always @(posedge clk) begin
-    if (wr_en) begin
-      mem_reg[wr_addr] <= (mem_reg[wr_addr] & ~bit_mask) | (wr_data & bit_mask);
-    end
-  end
-
-  // a read of the word written in the same cycle returns the old word
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_data_reg <= mem_reg[rd_addr];
-    end
-  end
-
-  assign rd_data = rd_data_reg;
-`endif
 
 endmodule

@@ -60,7 +60,8 @@ module lh_phy_chk (
 
   // configuration and slots
   a_lat_range :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_lat_wl >= 6'd4 && cfg_lat_rl >= 6'd2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_lat_wl >= 6'd4 && cfg_lat_wl <= 6'd16 && cfg_lat_rl >= 6'd2);
   a_slot_ops :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (cmd1_op == `LH_OP_NOP || cmd1_op >= `LH_OP_RD) && cmd0_op < `LH_OP_RD);

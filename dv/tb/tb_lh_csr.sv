@@ -355,7 +355,7 @@ module tb_lh_csr;
     if ((mirror[off("T_REFI")] & 32'hffff) < 64) return 1'b0;
     if ((mirror[off("T_REFI2")] & 32'hffff) < 64) return 1'b0;
     if (lat[5:0] < 2) return 1'b0;
-    if (lat[13:8] < 4) return 1'b0;
+    if (lat[13:8] < 4 || lat[13:8] > 16) return 1'b0;
     if (ref_ctrl[7:4] < 1 || ref_ctrl[7:4] > limit) return 1'b0;
     if (ref_ctrl[11:8] < 1 || ref_ctrl[11:8] > limit) return 1'b0;
     if (fgr && sb_en && (mirror[off("T_REFI2")] & 32'hffff) < 4 * (mirror[off("T_RFCSB")] & 32'h3ff))
@@ -691,7 +691,7 @@ module tb_lh_csr;
     int count = timing_names.size();
     int broken = int'(rand_below(count + 6));
     int rl = int'(rand_range(2, 63));
-    int wl = int'(rand_range(4, 63));
+    int wl = int'(rand_range(4, 16));
     int fgr = int'(rand_below(2));
     int sb_en = int'(rand_below(2));
     int limit = fgr != 0 ? 8 : 4;
@@ -718,7 +718,7 @@ module tb_lh_csr;
       end else begin
         case (broken - count)
           0: rl = int'(rand_below(2));
-          1: wl = int'(rand_below(4));
+          1: wl = rand_below(2) != 0 ? int'(rand_below(4)) : int'(rand_range(17, 63));
           2: postpone = rand_below(2) != 0 ? 0 : int'(rand_range(limit + 1, 15));
           3: pullin = rand_below(2) != 0 ? 0 : int'(rand_range(limit + 1, 15));
           default: begin
@@ -862,6 +862,8 @@ module tb_lh_csr;
     end
     apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(1, 4)});
     apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(2, 3)});
+    apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(2, 16)});
+    apply_timing_case('{"LAT"}, '{lh_csr_pack_lat(2, 17)});
 
     // postponement and pull-in limits in both refresh modes
     for (int fgr = 0; fgr < 2; fgr++) begin
@@ -887,7 +889,7 @@ module tb_lh_csr;
     foreach (timing_names[i]) write_mirrored(timing_names[i], reg_mask[timing_names[i]]);
     write_mirrored(off("T_REFI"), 64);
     write_mirrored(off("T_REFI2"), 4 * reg_mask[off("T_RFCSB")]);
-    write_mirrored(off("LAT"), lh_csr_pack_lat(63, 63));
+    write_mirrored(off("LAT"), lh_csr_pack_lat(63, 16));
     write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, 1, 8, 8));
     apply_when_quiescent(1'b0, 1'b1, 1'b0);
   endtask

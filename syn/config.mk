@@ -1,0 +1,49 @@
+# OpenROAD-flow-scripts configuration of Lehira-DMC on ASAP7.
+# Used by `make synth` (full build) and later by `make pnr` (reduced build).
+#
+# LH_BUILD is the one variable that chooses the design and the build:
+#   full     lh_top, two subchannels, two ranks, 8 bank groups (default)
+#   reduced  lh_top with LH_REDUCED: one subchannel, one rank, 2 bank groups
+LH_BUILD ?= full
+
+LH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+ifeq ($(filter full reduced,$(LH_BUILD)),)
+$(error LH_BUILD must be full or reduced, not '$(LH_BUILD)')
+endif
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = lh_top
+export DESIGN_NICKNAME  = lehira_$(LH_BUILD)
+
+# the file list is rtl/lh_top.f, so new units need no change here
+export VERILOG_FILES        = $(addprefix $(LH_ROOT)/,$(shell grep -v '^\#' $(LH_ROOT)/rtl/lh_top.f))
+export VERILOG_INCLUDE_DIRS = $(LH_ROOT)/rtl
+export VERILOG_DEFINES      = -DLH_ASAP7_RAM $(if $(filter reduced,$(LH_BUILD)),-DLH_REDUCED)
+export SDC_FILE             = $(LH_ROOT)/syn/lehira.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+# lh_ram_1r1w's ASAP7 build places RAMs over 4,096 bits in fakeregfile tiles
+# (1R1W with a bit write mask), which are macros here
+LH_MACROS = fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS  = $(foreach m,$(LH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(LH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow corner first: timing reports use it
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export NUM_CORES ?= 2
+export TMPDIR    ?= /tmp
+
+# layout (make pnr, reduced build)
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60

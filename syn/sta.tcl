@@ -1,0 +1,32 @@
+# Timing of the synthesized netlist at the slow corner (WC) only, before
+# placement: no wire parasitics, ideal clock.
+source $::env(PLATFORM_TCL)
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty $lib
+}
+read_db $::env(RESULTS_DIR)/1_synth.odb
+read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+
+# Report-only exception, not in the SDC: before placement the synchronous
+# reset rst_n is one unbuffered net to every resettable flop, so its paths
+# are meaningless until the flow buffers it; make pnr times them.
+set_false_path -from [get_ports rst_n]
+
+set dir $::env(REPORTS_DIR)
+set f [open $dir/lh_sta_summary.txt w]
+puts $f "corner WC"
+puts $f "clock_period [format %.1f [get_property [get_clocks clk] period]]"
+# worst slack, positive when met; the sta:: commands return seconds
+puts $f "wns [format %.1f [sta::time_sta_ui [sta::worst_slack_cmd max]]]"
+puts $f "tns [format %.1f [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]"
+puts $f "setup_violations [sta::endpoint_violation_count max]"
+close $f
+
+# one line per failing endpoint, worst first
+report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -slack_max 0 -sort_by_slack -format summary \
+  > $dir/lh_sta_failing.txt
+# the worst paths in full
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -sort_by_slack -fields {fanout input_pin} -digits 1 > $dir/lh_sta_worst.txt
+exit

@@ -1,0 +1,356 @@
+#!/usr/bin/env python3
+"""Summary of make synth: cells and area by unit, macros, slack and failing paths.
+
+Usage: syn_report.py REPORTS_DIR RESULTS_DIR
+
+Reads REPORTS_DIR/synth_stat.txt (Yosys stat), RESULTS_DIR/1_2_yosys.v (to map
+instance paths to modules) and REPORTS_DIR/lh_sta_{summary,failing}.txt
+(syn/sta.tcl). A missing report or a line that no rule below accepts is an
+error: the script prints it and exits with status 1.
+"""
+
+import collections
+import os
+import re
+import sys
+
+MACRO_PREFIX = "fakeregfile_"
+# modules that are part of the unit that instantiates them
+HELPERS = {"lh_ram_1r1w", "lh_sync", "lh_clock_gate"}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    with open(path, encoding="utf-8") as f:
+        return f.read().splitlines()
+
+
+def base_name(module):
+    """lh_axi from $paramod\\lh_axi\\PORT=... or $paramod$hash\\lh_axi"""
+    name = module.lstrip("\\")
+    if name.startswith("$paramod"):
+        parts = name.split("\\")
+        if len(parts) < 2:
+            raise ReportError(f"unknown module name {module}")
+        name = parts[1]
+    # slang names each elaborated instance module$instance.path
+    return name.split("$", 1)[0]
+
+
+def unit_of(module, units):
+    """the unit is the shortest RTL module name that the base name extends"""
+    name = base_name(module)
+    best = None
+    for u in units:
+        if name == u or name.startswith(u + "_"):
+            if best is None or len(u) < len(best):
+                best = u
+    if best is None or best == "lh_top" and name != "lh_top":
+        return name
+    return best
+
+
+# ---------------------------------------------------------------- yosys stat
+STAT_NUM = re.compile(r"^\s+(\d+|-)\s+([0-9.]+|-)\s(.+)$")
+STAT_KINDS = {"wires", "wire bits", "public wires", "public wire bits", "ports",
+              "port bits", "memories", "memory bits", "processes", "cells",
+              "submodules"}
+STAT_IGNORE = [
+    re.compile(r"^\s*$"),
+    re.compile(r"^\d+\. Printing statistics\.$"),
+    re.compile(r"^\s+\+-+(Local )?Count(, excluding submodules| including submodules)\.$"),
+    re.compile(r"^\s+\|\s+\+-(Local )?Area(, excluding submodules| including submodules)\.$"),
+    re.compile(r"^\s+\|\s+\|\s*$"),
+    re.compile(r"^\s+of which used for sequential elements: [0-9.]+ \([0-9.]+%\)$"),
+]
+
+
+def parse_stat(path):
+    modules = {}   # name -> {"cells": n, "area": a, "types": {t: (n, a)}, "subs": {m: n}}
+    top_area = None
+    top_cells = None
+    section = None  # module name, "hierarchy" or "total"
+    kind = None
+    for lineno, line in enumerate(read_lines(path), 1):
+        m = re.match(r"^=== (.+) ===$", line)
+        if m:
+            section = "hierarchy" if m.group(1) == "design hierarchy" else m.group(1)
+            if section != "hierarchy":
+                modules[section] = {"cells": 0, "area": 0.0, "types": {}, "subs": {}}
+            kind = None
+            continue
+        if any(p.match(line) for p in STAT_IGNORE):
+            continue
+        m = re.match(r"^\s+Chip area for (top )?module '(.+)': ([0-9.]+)$", line)
+        if m:
+            if m.group(1):
+                top_area = float(m.group(3))
+            continue
+        m = re.match(r"^\s+Area for cell type (\S+) is unknown!$", line)
+        if m:
+            raise ReportError(f"{path}:{lineno}: cell without area {m.group(1)}")
+        m = STAT_NUM.match(line)
+        if m and section is not None:
+            count, area, name = m.groups()
+            n = 0 if count == "-" else int(count)
+            a = 0.0 if area == "-" else float(area)
+            if section == "hierarchy":
+                if name.startswith(" "):
+                    raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
+                if name in STAT_KINDS:
+                    # totals of the whole design, after the per-module rows
+                    section = "total"
+                    kind = name
+                    if name == "cells":
+                        top_cells = n
+                continue
+            if section == "total":
+                if name in STAT_KINDS:
+                    kind = name
+                    if name == "cells":
+                        top_cells = n
+                elif not name.startswith("  "):
+                    raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
+                continue
+            mod = modules[section]
+            if name in STAT_KINDS:
+                kind = name
+                if name == "cells":
+                    mod["cells"] = n
+                    mod["area"] = a
+                continue
+            if name.startswith("  ") and kind in ("cells", "submodules"):
+                item = name.strip()
+                if kind == "cells":
+                    mod["types"][item] = (n, a)
+                else:
+                    mod["subs"][item] = n
+                continue
+        raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
+    if not modules or top_area is None or top_cells is None:
+        raise ReportError(f"{path}: no statistics found")
+    return modules, top_cells, top_area
+
+
+# ------------------------------------------------------- netlist hierarchy
+def parse_instances(path, modules):
+    """instance name -> module, per module, for the kept (non-cell) submodules"""
+    kept = set(modules)
+    insts = collections.defaultdict(dict)
+    current = None
+    mod_re = re.compile(r"^module (\S+)\s*\(")
+    inst_re = re.compile(r"^\s+(\S+)\s+(\S+)\s+\($")
+    for line in read_lines(path):
+        m = mod_re.match(line)
+        if m:
+            current = m.group(1).lstrip("\\")
+            continue
+        if line.startswith("endmodule"):
+            current = None
+            continue
+        if current is None:
+            continue
+        m = inst_re.match(line)
+        if m:
+            ref = m.group(1).lstrip("\\")
+            if ref in kept:
+                insts[current][m.group(2).lstrip("\\")] = ref
+    return insts
+
+
+def instance_paths(top, insts):
+    """every kept instance path below top, as (path, module)"""
+    paths = [("", top)]
+    stack = [("", top)]
+    while stack:
+        prefix, mod = stack.pop()
+        for name, ref in insts.get(mod, {}).items():
+            path = f"{prefix}{name}/" if prefix or True else name
+            paths.append((path, ref))
+            stack.append((path, ref))
+    return paths
+
+
+def module_of_pin(pin, paths):
+    """the module of the deepest kept instance whose path starts the pin name"""
+    best = ("", None)
+    for prefix, mod in paths:
+        if pin.startswith(prefix) and len(prefix) >= len(best[0]):
+            best = (prefix, mod)
+    return best[1]
+
+
+# ------------------------------------------------------------------ timing
+def parse_sta_summary(path):
+    values = {}
+    for lineno, line in enumerate(read_lines(path), 1):
+        m = re.match(r"^(corner|clock_period|wns|tns|setup_violations) (\S+)$", line)
+        if not m:
+            raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
+        values[m.group(1)] = m.group(2)
+    for key in ("corner", "clock_period", "wns", "tns", "setup_violations"):
+        if key not in values:
+            raise ReportError(f"{path}: no {key}")
+    return values
+
+
+def parse_failing(path):
+    rows = []
+    for lineno, line in enumerate(read_lines(path), 1):
+        if not line.strip() or re.match(r"^-+(\s+-+)*$", line.strip()):
+            continue
+        if re.match(r"^\s*Startpoint\s+Endpoint\s+Slack\s*$", line):
+            continue
+        if line.strip() == "No paths found.":
+            continue
+        m = re.match(r"^(\S+) \((\S+)\) (\S+) \((\S+)\)\s+(-?[0-9.]+)( \(VIOLATED\))?$", line)
+        if not m:
+            raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
+        rows.append((m.group(1), m.group(3), float(m.group(5))))
+    return rows
+
+
+def stem(pin):
+    """a register or port name without bit indices and the pin"""
+    name = re.sub(r"/[A-Za-z0-9_]+$", "", pin) if "/" in pin else pin
+    name = re.sub(r"\[\d+\]", "[*]", name)
+    name = re.sub(r"_\d+_$", "", name)
+    name = re.sub(r"\$_[A-Z0-9_]+_", "", name)
+    return name
+
+
+def main():
+    if len(sys.argv) != 3:
+        print(__doc__, file=sys.stderr)
+        return 2
+    reports, results = sys.argv[1], sys.argv[2]
+    root = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+    units = [os.path.splitext(os.path.basename(f))[0]
+             for f in read_lines(os.path.join(root, "rtl", "lh_top.f"))
+             if f.strip() and not f.startswith("#")]
+
+    modules, top_cells, top_area = parse_stat(os.path.join(reports, "synth_stat.txt"))
+    top = [m for m in modules if base_name(m) == "lh_top"]
+    if len(top) != 1:
+        raise ReportError("synth_stat.txt: no single lh_top module")
+    top = top[0]
+
+    # instance counts of each kept module, and its unit: helpers such as the RAM
+    # wrapper count toward the unit that instantiates them
+    inst_count = collections.Counter({top: 1})
+    mod_unit = {top: unit_of(top, units)}
+    order = [top]
+    seen = {top}
+    while order:
+        mod = order.pop(0)
+        for sub, n in modules[mod]["subs"].items():
+            if sub not in modules:
+                raise ReportError(f"synth_stat.txt: submodule {sub} has no statistics")
+            inst_count[sub] += inst_count[mod] * n
+            if sub not in seen:
+                seen.add(sub)
+                order.append(sub)
+                u = unit_of(sub, units)
+                mod_unit[sub] = mod_unit[mod] if u in HELPERS else u
+
+    by_unit = collections.OrderedDict()
+    macros = collections.Counter()
+    macros_by_unit = collections.Counter()
+    for mod, info in modules.items():
+        k = inst_count[mod]
+        if k == 0:
+            continue
+        u = mod_unit[mod]
+        cells, area = by_unit.get(u, (0, 0.0))
+        by_unit[u] = (cells + k * info["cells"], area + k * info["area"])
+        for t, (n, _a) in info["types"].items():
+            if t.startswith(MACRO_PREFIX):
+                macros[t] += k * n
+                macros_by_unit[u] += k * n
+
+    total_cells = sum(c for c, _ in by_unit.values())
+    total_area = sum(a for _, a in by_unit.values())
+    if abs(total_area - top_area) > 0.01 * max(top_area, 1.0):
+        raise ReportError(f"unit areas add up to {total_area:.1f}, stat says {top_area:.1f}")
+
+    print("== cells and area by unit (instances included; std cells and macros)")
+    print(f"{'unit':<16}{'cells':>10}{'area um2':>12}{'macros':>8}")
+    for u, (c, a) in sorted(by_unit.items(), key=lambda x: -x[1][1]):
+        print(f"{u:<16}{c:>10}{a:>12.1f}{macros_by_unit[u]:>8}")
+    print(f"{'total':<16}{total_cells:>10}{total_area:>12.1f}{sum(macros.values()):>8}")
+    if total_cells != top_cells:
+        raise ReportError(f"unit cells add up to {total_cells}, stat says {top_cells}")
+    print()
+    print("== kept modules by RTL module (below-threshold children folded in)")
+    kept = collections.OrderedDict()
+    for mod in modules:
+        if inst_count[mod] == 0:
+            continue
+        info = modules[mod]
+        own = info["cells"]
+        b = base_name(mod)
+        n, c, a = kept.get(b, (0, 0, 0.0))
+        kept[b] = (n + inst_count[mod], c + inst_count[mod] * own, a + inst_count[mod] * info["area"])
+    print(f"{'module':<16}{'copies':>7}{'cells':>10}{'area um2':>12}")
+    for b, (n, c, a) in sorted(kept.items(), key=lambda x: -x[1][2]):
+        print(f"{b:<16}{n:>7}{c:>10}{a:>12.1f}")
+    print()
+    print("== macros")
+    for t, n in sorted(macros.items()):
+        print(f"{t:<22}{n:>5}")
+    print(f"{'total':<22}{sum(macros.values()):>5}")
+    print()
+
+    summary = parse_sta_summary(os.path.join(reports, "lh_sta_summary.txt"))
+    failing = parse_failing(os.path.join(reports, "lh_sta_failing.txt"))
+    insts = parse_instances(os.path.join(results, "1_2_yosys.v"), modules)
+    paths = instance_paths(top, insts)
+
+    print(f"== timing at corner {summary['corner']}, period {summary['clock_period']} ps")
+    print(f"worst negative slack {summary['wns']} ps")
+    print(f"total negative slack {summary['tns']} ps")
+    print(f"failing endpoints {summary['setup_violations']}")
+    print()
+
+    def where(pin):
+        mod = module_of_pin(pin, paths)
+        if "/" not in pin:
+            return "port"
+        return mod_unit.get(mod, "?") if mod else "?"
+
+    groups = collections.OrderedDict()
+    for start, end, slack in failing:
+        key = (where(start), stem(start), where(end), stem(end))
+        if key not in groups:
+            groups[key] = [slack, 0]
+        groups[key][1] += 1
+    print("== failing paths by start and end point (worst first; endpoints per group)")
+    print(f"{'slack':>8} {'ends':>5}  start unit: start -> end unit: end")
+    for (su, s, eu, e), (slack, n) in list(groups.items())[:40]:
+        print(f"{slack:>8.1f} {n:>5}  {su}: {s} -> {eu}: {e}")
+    if len(groups) > 40:
+        print(f"... {len(groups) - 40} more groups")
+    print()
+    by_end_unit = collections.OrderedDict()
+    for start, end, slack in failing:
+        u = where(end)
+        if u not in by_end_unit:
+            by_end_unit[u] = [slack, 0, start, end]
+        by_end_unit[u][1] += 1
+    print("== worst failing path per endpoint unit")
+    for u, (slack, n, s, e) in by_end_unit.items():
+        print(f"{u:<12}{slack:>8.1f} ps {n:>6} endpoints  {s} -> {e}")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except ReportError as err:
+        print(f"syn_report: {err}", file=sys.stderr)
+        sys.exit(1)

@@ -1,0 +1,17 @@
+#!/usr/bin/env bash
+# make synth: ORFS synthesis of the chosen build (LH_BUILD, default full) on
+# ASAP7, a slow-corner timing report, and the summary of both.
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
+export LH_BUILD=${LH_BUILD:-full}
+work=${SYN_WORK:-/tmp/syn_work}
+mkdir -p "$work"
+cd "$work"
+orfs=(make --no-print-directory -f "$FLOW_HOME/Makefile"
+      DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" LH_BUILD="$LH_BUILD")
+"${orfs[@]}" synth
+"${orfs[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=lh_sta > /dev/null
+python3 "$root/syn/syn_report.py" \
+  "$work/reports/asap7/lehira_$LH_BUILD/base" \
+  "$work/results/asap7/lehira_$LH_BUILD/base" | tee "$work/lehira_$LH_BUILD.summary.txt"
