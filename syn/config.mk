@@ -29,7 +29,7 @@ export ADDER_MAP_FILE     =
 
 # lh_ram_1r1w's ASAP7 build places RAMs over 4,096 bits in fakeregfile tiles
 # (1R1W with a bit write mask), which are macros here
-LH_MACROS = fakeregfile_32x46 fakeregfile_64x64
+LH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(foreach m,$(LH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(LH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
