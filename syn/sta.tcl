@@ -16,9 +16,9 @@ set dir $::env(REPORTS_DIR)
 set f [open $dir/lh_sta_summary.txt w]
 puts $f "corner WC"
 puts $f "clock_period [format %.1f [get_property [get_clocks clk] period]]"
-# worst slack, positive when met; the sta:: commands return seconds
-puts $f "wns [format %.1f [sta::time_sta_ui [sta::worst_slack_cmd max]]]"
-puts $f "tns [format %.1f [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]"
+# worst slack is positive when met
+puts $f "wns [format %.1f [worst_slack -max]]"
+puts $f "tns [format %.1f [total_negative_slack -max]]"
 puts $f "setup_violations [sta::endpoint_violation_count max]"
 close $f
 

@@ -56,85 +56,92 @@ def unit_of(module, units):
 
 
 # ---------------------------------------------------------------- yosys stat
-STAT_NUM = re.compile(r"^\s+(\d+|-)\s+([0-9.]+|-)\s(.+)$")
+# the stat columns print large areas as 1.47E+03, so areas come from the
+# "Chip area" lines and the columns are only used for counts
+NUMBER = r"(\d+|-)"
+AREA = r"([0-9.]+(?:E[+-]\d+)?|-)"
 STAT_KINDS = {"wires", "wire bits", "public wires", "public wire bits", "ports",
               "port bits", "memories", "memory bits", "processes", "cells",
               "submodules"}
 STAT_IGNORE = [
     re.compile(r"^\s*$"),
+    re.compile(r"^Found gzip magic in file `.+', decompressing using zlib\.$"),
     re.compile(r"^\d+\. Printing statistics\.$"),
     re.compile(r"^\s+\+-+(Local )?Count(, excluding submodules| including submodules)\.$"),
     re.compile(r"^\s+\|\s+\+-(Local )?Area(, excluding submodules| including submodules)\.$"),
     re.compile(r"^\s+\|\s+\|\s*$"),
     re.compile(r"^\s+of which used for sequential elements: [0-9.]+ \([0-9.]+%\)$"),
 ]
+STAT_KIND_ROW = re.compile(r"^\s+" + NUMBER + r"\s+" + AREA + r" (" + "|".join(STAT_KINDS) + r")$")
+STAT_ITEM_ROW = re.compile(r"^\s+(\d+)\s+" + AREA + r"   (\S+)$")
+STAT_TOTAL_ROW = re.compile(r"^\s+(\d+)\s+" + AREA + r" (\S+)$")
 
 
 def parse_stat(path):
-    modules = {}   # name -> {"cells": n, "area": a, "types": {t: (n, a)}, "subs": {m: n}}
-    top_area = None
+    """per module: own cell count, own area, cell types and submodule counts"""
+    modules = {}
+    top = None
     top_cells = None
-    section = None  # module name, "hierarchy" or "total"
+    top_area = None
+    section = None
     kind = None
     for lineno, line in enumerate(read_lines(path), 1):
         m = re.match(r"^=== (.+) ===$", line)
         if m:
             section = "hierarchy" if m.group(1) == "design hierarchy" else m.group(1)
             if section != "hierarchy":
-                modules[section] = {"cells": 0, "area": 0.0, "types": {}, "subs": {}}
+                modules[section] = {"cells": None, "area": None, "types": {}, "subs": {}}
             kind = None
             continue
         if any(p.match(line) for p in STAT_IGNORE):
             continue
-        m = re.match(r"^\s+Chip area for (top )?module '(.+)': ([0-9.]+)$", line)
-        if m:
-            if m.group(1):
-                top_area = float(m.group(3))
-            continue
         m = re.match(r"^\s+Area for cell type (\S+) is unknown!$", line)
         if m:
             raise ReportError(f"{path}:{lineno}: cell without area {m.group(1)}")
-        m = STAT_NUM.match(line)
+        m = re.match(r"^\s+Chip area for (top )?module '(.+)': ([0-9.]+)$", line)
         if m and section is not None:
-            count, area, name = m.groups()
-            n = 0 if count == "-" else int(count)
-            a = 0.0 if area == "-" else float(area)
-            if section == "hierarchy":
-                if name.startswith(" "):
-                    raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-                if name in STAT_KINDS:
-                    # totals of the whole design, after the per-module rows
-                    section = "total"
-                    kind = name
-                    if name == "cells":
-                        top_cells = n
-                continue
-            if section == "total":
-                if name in STAT_KINDS:
-                    kind = name
-                    if name == "cells":
-                        top_cells = n
-                elif not name.startswith("  "):
-                    raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-                continue
-            mod = modules[section]
-            if name in STAT_KINDS:
-                kind = name
-                if name == "cells":
-                    mod["cells"] = n
-                    mod["area"] = a
-                continue
-            if name.startswith("  ") and kind in ("cells", "submodules"):
-                item = name.strip()
-                if kind == "cells":
-                    mod["types"][item] = (n, a)
+            name = m.group(2).lstrip("\\")
+            if m.group(1):
+                top_area = float(m.group(3))
+            elif name in modules:
+                modules[name]["area"] = float(m.group(3))
+            else:
+                raise ReportError(f"{path}:{lineno}: area of unknown module {name}")
+            continue
+        m = STAT_KIND_ROW.match(line)
+        if m and section is not None:
+            kind = m.group(3)
+            if kind == "cells":
+                count = 0 if m.group(1) == "-" else int(m.group(1))
+                if section == "hierarchy":
+                    top_cells = count
                 else:
-                    mod["subs"][item] = n
-                continue
+                    modules[section]["cells"] = count
+            continue
+        m = STAT_ITEM_ROW.match(line)
+        if m and section == "hierarchy" and kind in ("cells", "submodules"):
+            continue
+        if m and section is not None and kind in ("cells", "submodules"):
+            table = "types" if kind == "cells" else "subs"
+            modules[section][table][m.group(3)] = int(m.group(1))
+            continue
+        m = STAT_TOTAL_ROW.match(line)
+        if m and section == "hierarchy" and kind is None:
+            if top is None:
+                top = m.group(3)
+            continue
         raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-    if not modules or top_area is None or top_cells is None:
+    for name, info in modules.items():
+        if info["cells"] is None or info["area"] is None:
+            raise ReportError(f"{path}: module {name} has no cell count or area")
+    # a design without submodules has no hierarchy section
+    if top is None and len(modules) == 1:
+        top = next(iter(modules))
+        top_cells = modules[top]["cells"]
+        top_area = modules[top]["area"]
+    if not modules or top is None or top_area is None or top_cells is None:
         raise ReportError(f"{path}: no statistics found")
-    return modules, top_cells, top_area
+    return modules, top, top_cells, top_area
 
 
 # ------------------------------------------------------- netlist hierarchy
@@ -234,11 +241,9 @@ def main():
              for f in read_lines(os.path.join(root, "rtl", "lh_top.f"))
              if f.strip() and not f.startswith("#")]
 
-    modules, top_cells, top_area = parse_stat(os.path.join(reports, "synth_stat.txt"))
-    top = [m for m in modules if base_name(m) == "lh_top"]
-    if len(top) != 1:
-        raise ReportError("synth_stat.txt: no single lh_top module")
-    top = top[0]
+    modules, top, top_cells, top_area = parse_stat(os.path.join(reports, "synth_stat.txt"))
+    if base_name(top) != "lh_top":
+        raise ReportError(f"synth_stat.txt: top module is {top}")
 
     # instance counts of each kept module, and its unit: helpers such as the RAM
     # wrapper count toward the unit that instantiates them
@@ -268,7 +273,7 @@ def main():
         u = mod_unit[mod]
         cells, area = by_unit.get(u, (0, 0.0))
         by_unit[u] = (cells + k * info["cells"], area + k * info["area"])
-        for t, (n, _a) in info["types"].items():
+        for t, n in info["types"].items():
             if t.startswith(MACRO_PREFIX):
                 macros[t] += k * n
                 macros_by_unit[u] += k * n
