@@ -33,7 +33,7 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang test elab model mutants clean synth
+.PHONY: all lint lint-verilator lint-slang lint-tiles test elab model mutants clean synth
 all: lint test elab
 
 test:
@@ -42,11 +42,20 @@ test:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)); \
 		scripts/summarize.sh $(BUILD)/results $(XFAIL_FILE) $(TESTS)
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-tiles
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/verilator.vlt $(RTL_FULL) --top-module lh_top
 	$(VERILATOR) --lint-only -Wall -Irtl $(RTL_DEFINES_REDUCED) rtl/lint/verilator.vlt $(RTL_FULL) --top-module lh_top
+
+# the ASAP7 tile build of the RAM wrapper in the shapes it is used in
+RAM_SHAPES := 688:256:8:688 688:32:5:688 576:32:5:8 576:32:5:576 512:32:5:512 640:16:4:640
+lint-tiles:
+	@for shape in $(RAM_SHAPES); do \
+		set -- $$(echo $$shape | tr : ' '); \
+		$(VERILATOR) --lint-only -Wall -Irtl +define+LH_ASAP7_RAM rtl/lint/verilator.vlt dv/models/fakeregfile_*.v \
+			rtl/lh_ram_1r1w.v --top-module lh_ram_1r1w -GWIDTH=$$1 -GDEPTH=$$2 -GADDR_W=$$3 -GMASK_GRAN=$$4 || exit 1; \
+	done
 
 lint-slang:
 	$(SLANG) -q --std 1364-2005 -Irtl --top lh_top $(RTL_FULL)

@@ -56,6 +56,7 @@ module lh_ram_1r1w #(
       wire [ROWS*PAD_W-1:0] row_q;
       wire [PAD_W-1:0] pad_q;
       wire pad_unused;
+      wire addr_unused;
 
       if (PAD_W > WIDTH) begin : g_pad
         assign pad_data = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
@@ -87,6 +88,7 @@ module lh_ram_1r1w #(
       end
       assign rd_data = pad_q[WIDTH-1:0];
       assign pad_unused = ^pad_q;
+      assign addr_unused = ^{wide_wr_addr, wide_rd_addr};
 
       genvar r;
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
