@@ -904,6 +904,33 @@ and adds it to the banks that the closing logic closes. ``lh_ref`` takes
 ``cfg_rh_window`` (``RH_WINDOW.REFS``) and ends a window of a rank after that
 many refreshes in normal mode and twice as many in fine-granularity mode.
 
+RAM tiles
+---------
+
+The ASAP7 build of ``lh_ram_1r1w`` (define ``LH_ASAP7_RAM``) places every
+array of more than 4,096 bits in register-file tiles, which are 1R1W macros
+with a bit write mask and a registered read. Arrays of up to 32 words use
+32x46 tiles, arrays of up to 64 words use 64x64 tiles, and deeper arrays use
+rows of 128x64 tiles selected by the upper address bits. The row of the last
+read is registered with the read, because a tile holds its read data until
+the next read. Smaller arrays stay in flops. A read of the word written in the
+same cycle returns the old word in both builds. The tile models in
+``dv/models`` follow the same rules.
+
+==========================  ============  ==========  ==================  ======
+array                       unit          words x     tiles per copy      copies,
+                                          bits                            full build
+==========================  ============  ==========  ==================  ======
+write data buffer           lh_axi_wr     32 x 576    13 of 32x46         4
+reorder buffer bank         lh_axi_rob    32 x 512    12 of 32x46         8
+write queue data            lh_sched_wq   32 x 576    13 of 32x46         2
+write data delay            lh_phy        16 x 640    14 of 32x46         2
+tracker words               lh_rh         256 x 688   22 of 128x64        2
+==========================  ============  ==========  ==================  ======
+
+The full build therefore contains 202 tiles of 32x46 and 44 of 128x64. In the
+reduced build the tracker has 32 words and uses 15 tiles of 32x46.
+
 Units not yet built
 -------------------
 

@@ -27,6 +27,17 @@ export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     =
 
+# read_slang makes every unpacked array a memory with one write port per
+# unrolled assignment (2,944 in each lh_mit, 1,024 in each lh_sched_rq), and
+# Yosys's memory passes then run for hours. The RAMs are instances of
+# lh_ram_1r1w, so nothing else is meant to be a memory.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
+
+# the speed script runs ABC's choice computation six times (&dch, &synch2) on
+# each kept module, which took more than 20 minutes on the 74,490 gates of
+# lh_bank alone, so the single-pass area script is used
+export ABC_AREA ?= 1
+
 # lh_ram_1r1w's ASAP7 build places RAMs over 4,096 bits in fakeregfile tiles
 # (1R1W with a bit write mask), which are macros here
 LH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64

@@ -85,6 +85,14 @@ make lint test elab mutants
 ordering rules and the tracker pipeline) outside CI, and needs the Debian
 package rumur. `make formal` runs the SymbiYosys proof outside CI.
 
+`make synth` runs the OpenROAD flow's Yosys synthesis on ASAP7 (needs
+`FLOW_HOME`), times the netlist at the slow corner on data pins and prints
+cells and area by unit, macros, worst and total negative slack and the failing
+paths by start and end point. `LH_BUILD` chooses the full build (default) or
+the reduced build, and the same `syn/config.mk` and `syn/lehira.sdc` will
+drive `make pnr`. The work folder is `build/synth_full` or
+`build/synth_reduced`. It runs outside CI.
+
 ## Results
 
 Measured in the test configuration (DDR5-5120, 16 Gb x4). The bandwidth
