@@ -26,7 +26,8 @@ close $f
 report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -slack_max 0 -sort_by_slack -format summary \
   > $dir/lh_sta_failing.txt
-# the worst paths in full
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
-  -sort_by_slack -fields {fanout input_pin} -digits 1 > $dir/lh_sta_worst.txt
+# the worst paths in full, one per endpoint
+report_checks -path_delay max -group_path_count 300 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -sort_by_slack -fields {fanout input_pin} -digits 1 \
+  > $dir/lh_sta_worst.txt
 exit

@@ -177,19 +177,20 @@ def instance_paths(top, insts):
     while stack:
         prefix, mod = stack.pop()
         for name, ref in insts.get(mod, {}).items():
-            path = f"{prefix}{name}/" if prefix or True else name
+            path = f"{prefix}{name}/"
             paths.append((path, ref))
             stack.append((path, ref))
     return paths
 
 
 def module_of_pin(pin, paths):
-    """the module of the deepest kept instance whose path starts the pin name"""
-    best = ("", None)
-    for prefix, mod in paths:
-        if pin.startswith(prefix) and len(prefix) >= len(best[0]):
-            best = (prefix, mod)
-    return best[1]
+    """the module of the deepest kept instance whose path starts the name"""
+    parts = pin.split("/")
+    for depth in range(len(parts) - 1, -1, -1):
+        prefix = "".join(p + "/" for p in parts[:depth])
+        if prefix in paths:
+            return paths[prefix]
+    return None
 
 
 # ------------------------------------------------------------------ timing
@@ -206,6 +207,16 @@ def parse_sta_summary(path):
     return values
 
 
+PORT_KINDS = ("input", "output", "inout")
+
+
+def instance(pin, kind):
+    """a port name, or the instance of a cell pin as the full reports name it"""
+    if kind in PORT_KINDS:
+        return pin
+    return pin.rsplit("/", 1)[0]
+
+
 def parse_failing(path):
     rows = []
     for lineno, line in enumerate(read_lines(path), 1):
@@ -215,17 +226,41 @@ def parse_failing(path):
             continue
         if line.strip() == "No paths found.":
             continue
-        m = re.match(r"^(\S+) \((\S+)\) (\S+) \((\S+)\)\s+(-?[0-9.]+)( \(VIOLATED\))?$", line)
+        m = re.match(r"^(\S+) \((\S+)\)\s+(\S+) \((\S+)\)\s+(-?[0-9.]+)( \(VIOLATED\))?$", line)
         if not m:
             raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-        rows.append((m.group(1), m.group(3), float(m.group(5))))
+        rows.append((instance(m.group(1), m.group(2)), instance(m.group(3), m.group(4)),
+                     float(m.group(5)), m.group(2) in PORT_KINDS, m.group(4) in PORT_KINDS))
     return rows
 
 
+def parse_worst(path):
+    """cells on each fully reported path, by (start, end)"""
+    cells = {}
+    start = end = None
+    count = 0
+    pin_row = re.compile(r"^\s+(\d+)?\s+-?[0-9.]+\s+-?[0-9.]+ [v^] (\S+) \((\S+)\)$")
+    for line in read_lines(path):
+        m = re.match(r"^Startpoint: (\S+)", line)
+        if m:
+            start, end, count = m.group(1), None, 0
+            continue
+        m = re.match(r"^Endpoint: (\S+)", line)
+        if m:
+            end = m.group(1)
+            continue
+        m = pin_row.match(line)
+        if m and m.group(1) and "/" in m.group(2):
+            count += 1
+            continue
+        if re.match(r"^\s+-?[0-9.]+\s+slack \((VIOLATED|MET)\)$", line) and start and end:
+            cells[(start, end)] = count
+    return cells
+
+
 def stem(pin):
-    """a register or port name without bit indices and the pin"""
-    name = re.sub(r"/[A-Za-z0-9_]+$", "", pin) if "/" in pin else pin
-    name = re.sub(r"\[\d+\]", "[*]", name)
+    """a register or port name without bit indices"""
+    name = re.sub(r"\[\d+\]", "[*]", pin)
     name = re.sub(r"_\d+_$", "", name)
     name = re.sub(r"\$_[A-Z0-9_]+_", "", name)
     return name
@@ -313,8 +348,9 @@ def main():
 
     summary = parse_sta_summary(os.path.join(reports, "lh_sta_summary.txt"))
     failing = parse_failing(os.path.join(reports, "lh_sta_failing.txt"))
+    path_cells = parse_worst(os.path.join(reports, "lh_sta_worst.txt"))
     insts = parse_instances(os.path.join(results, "1_2_yosys.v"), modules)
-    paths = instance_paths(top, insts)
+    paths = dict(instance_paths(top, insts))
 
     print(f"== timing at corner {summary['corner']}, period {summary['clock_period']} ps")
     print(f"worst negative slack {summary['wns']} ps")
@@ -322,28 +358,33 @@ def main():
     print(f"failing endpoints {summary['setup_violations']}")
     print()
 
-    def where(pin):
-        mod = module_of_pin(pin, paths)
-        if "/" not in pin:
+    def where(name, is_port):
+        if is_port:
             return "port"
-        return mod_unit.get(mod, "?") if mod else "?"
+        mod = module_of_pin(name, paths)
+        if mod is None or mod not in mod_unit:
+            raise ReportError(f"no module found for {name}")
+        return mod_unit[mod]
 
     groups = collections.OrderedDict()
-    for start, end, slack in failing:
-        key = (where(start), stem(start), where(end), stem(end))
+    for start, end, slack, start_port, end_port in failing:
+        key = (where(start, start_port), stem(start), where(end, end_port), stem(end))
         if key not in groups:
-            groups[key] = [slack, 0]
+            # cells on the worst path of the group, when it is among the full reports
+            groups[key] = [slack, 0, path_cells.get((start, end))]
         groups[key][1] += 1
-    print("== failing paths by start and end point (worst first; endpoints per group)")
-    print(f"{'slack':>8} {'ends':>5}  start unit: start -> end unit: end")
-    for (su, s, eu, e), (slack, n) in list(groups.items())[:40]:
-        print(f"{slack:>8.1f} {n:>5}  {su}: {s} -> {eu}: {e}")
+    print("== failing paths by start and end point (worst first; endpoints per group;")
+    print("   cells on the worst path of the group where it is reported in full)")
+    print(f"{'slack':>8} {'ends':>5} {'cells':>5}  start unit: start -> end unit: end")
+    for (su, s, eu, e), (slack, n, c) in list(groups.items())[:40]:
+        shown = "-" if c is None else str(c)
+        print(f"{slack:>8.1f} {n:>5} {shown:>5}  {su}: {s} -> {eu}: {e}")
     if len(groups) > 40:
         print(f"... {len(groups) - 40} more groups")
     print()
     by_end_unit = collections.OrderedDict()
-    for start, end, slack in failing:
-        u = where(end)
+    for start, end, slack, _start_port, end_port in failing:
+        u = where(end, end_port)
         if u not in by_end_unit:
             by_end_unit[u] = [slack, 0, start, end]
         by_end_unit[u][1] += 1
