@@ -33,7 +33,7 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang lint-tiles test elab model mutants clean synth
+.PHONY: all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth
 all: lint test elab
 
 test:
@@ -84,9 +84,14 @@ formal:
 	@$(BUILD)/formal/tb_lh_rh_seq/Vtb_lh_rh_seq +seed=7 | tee $(BUILD)/formal/tb_lh_rh_seq.log | tail -3; \
 		grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log
 
-# ASAP7 synthesis of the full build and its slow-corner timing (outside CI)
+# ASAP7 synthesis and slow-corner timing, LH_BUILD=full or reduced (outside CI)
 synth:
 	syn/synth.sh
+
+# one unit alone, for example make synth-unit UNIT=lh_bank
+synth-unit:
+	@test -n "$(UNIT)" || (echo "synth-unit needs UNIT"; exit 1)
+	LH_UNIT=$(UNIT) syn/synth.sh
 
 mutants:
 	MUTANT_JOBS=$(or $(MUTANT_JOBS),4) scripts/mutants.sh ci

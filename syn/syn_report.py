@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 """Summary of make synth: cells and area by unit, macros, slack and failing paths.
 
-Usage: syn_report.py REPORTS_DIR RESULTS_DIR
+Usage: syn_report.py [--unit MODULE] REPORTS_DIR RESULTS_DIR
+
+With --unit, the synthesis of that module alone is summarized and there is no
+timing.
 
 Reads REPORTS_DIR/synth_stat.txt (Yosys stat), RESULTS_DIR/1_2_yosys.v (to map
-instance paths to modules) and REPORTS_DIR/lh_sta_{summary,failing}.txt
+instance paths to modules) and REPORTS_DIR/lh_sta_{summary,failing,worst}.txt
 (syn/sta.tcl). A missing report or a line that no rule below accepts is an
 error: the script prints it and exits with status 1.
 """
@@ -267,17 +270,24 @@ def stem(pin):
 
 
 def main():
-    if len(sys.argv) != 3:
+    args = sys.argv[1:]
+    expected_top = "lh_top"
+    unit_only = False
+    if len(args) == 4 and args[0] == "--unit":
+        expected_top = args[1]
+        unit_only = True
+        args = args[2:]
+    if len(args) != 2:
         print(__doc__, file=sys.stderr)
         return 2
-    reports, results = sys.argv[1], sys.argv[2]
+    reports, results = args
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
     units = [os.path.splitext(os.path.basename(f))[0]
              for f in read_lines(os.path.join(root, "rtl", "lh_top.f"))
              if f.strip() and not f.startswith("#")]
 
     modules, top, top_cells, top_area = parse_stat(os.path.join(reports, "synth_stat.txt"))
-    if base_name(top) != "lh_top":
+    if base_name(top) != expected_top:
         raise ReportError(f"synth_stat.txt: top module is {top}")
 
     # instance counts of each kept module, and its unit: helpers such as the RAM
@@ -345,6 +355,8 @@ def main():
         print(f"{t:<22}{n:>5}")
     print(f"{'total':<22}{sum(macros.values()):>5}")
     print()
+    if unit_only:
+        return 0
 
     summary = parse_sta_summary(os.path.join(reports, "lh_sta_summary.txt"))
     failing = parse_failing(os.path.join(reports, "lh_sta_failing.txt"))
