@@ -931,6 +931,29 @@ tracker words               lh_rh         256 x 688   22 of 128x64        2
 The full build therefore contains 202 tiles of 32x46 and 44 of 128x64. In the
 reduced build the tracker has 32 words and uses 15 tiles of 32x46.
 
+Synthesis cost
+--------------
+
+The table gives the cells and area of one copy of each unit that has been
+synthesized alone with ``make synth-unit UNIT=...`` (ASAP7, the flow of
+``syn/config.mk``, full build). Area is in square micrometres and includes
+the register-file tiles.
+
+=========  =======  ========  =====  ============================================
+unit       cells    area      tiles  largest parts
+=========  =======  ========  =====  ============================================
+lh_bank    51,813   5,850.7   0      277 programmable timers (three per bank,
+                                     the rest per group and rank), each with
+                                     its own decrement, load subtraction and
+                                     compare
+lh_rh      34,234   10,182.4  22     tracker words in 128x64 tiles (6,256.8 with
+                                     the row select), three stages of 688-bit
+                                     word registers, ``lh_rh_update`` (10,518
+                                     cells, 1,094.8) with 24 tag compares and
+                                     the decrement of every count
+lh_ref     1,041    130.9     0
+=========  =======  ========  =====  ============================================
+
 Units not yet built
 -------------------
 

@@ -121,8 +121,19 @@ entries, 2 sub-banks, 16 rows, T of 8, sampling free) in `formal/`, not on the
 RTL of `lh_rh`, which has no parameters for those sizes yet. The completion
 bound of mitigation is not proved.
 
-No synthesis, timing or layout has been run. Line and branch coverage are not
-run yet.
+Synthesis on ASAP7 at 320 MHz is set up (`make synth`) but the full build has
+not been synthesized to the end, so its cell count, area and slack are not
+measured. Single units were synthesized with `make synth-unit`, which runs the
+same flow on one unit without timing. Layout has not been run. Line and
+branch coverage are not run yet.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| worst setup slack at 320 MHz, slow corner, full build | 0 or more | not measured | `make synth` |
+| cells and area, full build | none set | not measured | `make synth` |
+| lh_bank, one copy | none set | 51,813 cells, 5,850.7 um2 | `make synth-unit UNIT=lh_bank` |
+| lh_rh, one copy | none set | 34,234 cells, 10,182.4 um2 with 22 tiles | `make synth-unit UNIT=lh_rh` |
+| lh_ref, one copy | none set | 1,041 cells, 130.9 um2 | `make synth-unit UNIT=lh_ref` |
 
 ## Known issues
 
@@ -175,13 +186,26 @@ Other known weaknesses and gaps:
   equivalent (a condition that both builds evaluate alike) and m026 is
   equivalent once the scheduler runs. The rows of lh_phy and the other rows of
   lh_sched have not been run.
-- No synthesis or static timing has been run. The longest expected paths are
+- `make synth` has not completed on the full build, so no failing path of the
+  full build is known and none has been fixed. The longest expected paths are
   the scheduler's pick (issue-register masks, 64-entry readiness select and
   age order, now also the mitigation hold), tracker stage C, and the W path
-  of a port (WREADY to the per-transaction counters). `rd_phy_err` has a short
-  combinational path from `m_phy_rdata_valid`.
-- Coverage, `make synth` and `make pnr` are not written yet. The mutants of
-  lh_rh and lh_mit are not drawn yet.
+  of a port (WREADY to the per-transaction counters). `rd_phy_err` has a
+  short combinational path from `m_phy_rdata_valid`.
+- The first full-build synthesis ran for hours for two reasons. read_slang
+  made every unpacked array a memory with one write port per unrolled
+  assignment, most of them in lh_mit and the scheduler queues, and ABC's speed
+  script repeats its choice computation six times, which is slow on the
+  replicated per-bank logic of lh_bank and lh_mit. The flow now reads without
+  implicit memories and maps with the ABC area script. The area script trades
+  some delay for run time, so the slack it reports is pessimistic.
+- Synthesis is large for a controller. One copy of lh_bank is 51,813 cells
+  because each of its 277 timers has its own subtractor and compare, and a
+  synthesis of lh_mit alone gave about 125,000 cells for its 64 four-entry
+  queues. The full build is far past the 40,000 cells at which layout moves to
+  the reduced build.
+- `make pnr` is not written yet. Coverage is not run. The mutants of lh_rh and
+  lh_mit are not drawn yet.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
