@@ -951,6 +951,9 @@ lh_rh      34,234   10,182.4  22     tracker words in 128x64 tiles (6,256.8 with
                                      word registers, ``lh_rh_update`` (10,518
                                      cells, 1,094.8) with 24 tag compares and
                                      the decrement of every count
+lh_mit     125,132  15,770.8  0      64 four-entry mitigation queues, each entry
+                                     with its victim range (low, high and
+                                     aggressor rows), compares and adders
 lh_ref     1,041    130.9     0
 =========  =======  ========  =====  ============================================
 

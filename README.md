@@ -133,6 +133,7 @@ branch coverage are not run yet.
 | cells and area, full build | none set | not measured | `make synth` |
 | lh_bank, one copy | none set | 51,813 cells, 5,850.7 um2 | `make synth-unit UNIT=lh_bank` |
 | lh_rh, one copy | none set | 34,234 cells, 10,182.4 um2 with 22 tiles | `make synth-unit UNIT=lh_rh` |
+| lh_mit, one copy | none set | 125,132 cells, 15,770.8 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_ref, one copy | none set | 1,041 cells, 130.9 um2 | `make synth-unit UNIT=lh_ref` |
 
 ## Known issues
@@ -200,10 +201,9 @@ Other known weaknesses and gaps:
   implicit memories and maps with the ABC area script. The area script trades
   some delay for run time, so the slack it reports is pessimistic.
 - Synthesis is large for a controller. One copy of lh_bank is 51,813 cells
-  because each of its 277 timers has its own subtractor and compare, and a
-  synthesis of lh_mit alone gave about 125,000 cells for its 64 four-entry
-  queues. The full build is far past the 40,000 cells at which layout moves to
-  the reduced build.
+  because each of its 277 timers has its own subtractor and compare, and one
+  copy of lh_mit is 125,132 cells for its 64 four-entry queues. The full build
+  is far past the 40,000 cells at which layout moves to the reduced build.
 - `make pnr` is not written yet. Coverage is not run. The mutants of lh_rh and
   lh_mit are not drawn yet.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
