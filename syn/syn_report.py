@@ -77,7 +77,7 @@ STAT_IGNORE = [
 ]
 STAT_KIND_ROW = re.compile(r"^\s+" + NUMBER + r"\s+" + AREA + r" (" + "|".join(STAT_KINDS) + r")$")
 STAT_ITEM_ROW = re.compile(r"^\s+(\d+)\s+" + AREA + r"   (\S+)$")
-STAT_TOTAL_ROW = re.compile(r"^\s+(\d+)\s+" + AREA + r" (\S+)$")
+STAT_TOTAL_ROW = re.compile(r"^\s+(\d+)\s+" + AREA + r"\s+(\S+)$")
 
 
 def parse_stat(path):
