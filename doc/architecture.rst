@@ -942,6 +942,12 @@ the register-file tiles.
 =========  =======  ========  =====  ============================================
 unit       cells    area      tiles  largest parts
 =========  =======  ========  =====  ============================================
+lh_axi     92,546   14,976.7  37     ``lh_axi_ar`` (45,905 cells, 5,845.1) with
+                                     its 64 read transactions, ``lh_axi_wr``
+                                     (19,395 cells, 2,534.3), the four-entry R
+                                     output FIFO in flops (11,828 cells), the
+                                     write data buffer and reorder buffer in
+                                     13 and 24 tiles
 lh_bank    51,813   5,850.7   0      277 programmable timers (three per bank,
                                      the rest per group and rank), each with
                                      its own decrement, load subtraction and

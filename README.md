@@ -131,6 +131,7 @@ branch coverage are not run yet.
 |---|---|---|---|
 | worst setup slack at 320 MHz, slow corner, full build | 0 or more | not measured | `make synth` |
 | cells and area, full build | none set | not measured | `make synth` |
+| lh_axi, one copy | none set | 92,546 cells, 14,976.7 um2 with 37 tiles | `make synth-unit UNIT=lh_axi` |
 | lh_bank, one copy | none set | 51,813 cells, 5,850.7 um2 | `make synth-unit UNIT=lh_bank` |
 | lh_rh, one copy | none set | 34,234 cells, 10,182.4 um2 with 22 tiles | `make synth-unit UNIT=lh_rh` |
 | lh_mit, one copy | none set | 125,132 cells, 15,770.8 um2 | `make synth-unit UNIT=lh_mit` |
