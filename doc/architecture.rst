@@ -963,6 +963,14 @@ lh_mit     125,132  15,770.8  0      64 four-entry mitigation queues, each entry
 lh_ref     1,041    130.9     0
 =========  =======  ========  =====  ============================================
 
+The scheduler has not been synthesized to the end. Its largest part is the
+per-bank view of the row picker (``lh_sched_row``), in which each of the 64
+banks compares the bank of all 96 queue entries and finds two and three hits
+with two 96-bit subtractions. The tracker, timers and mitigation queues above
+are replicated in the same way, once per sub-bank or bank, so their cost grows
+with the bank count of the build.
+
+
 Units not yet built
 -------------------
 

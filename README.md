@@ -205,6 +205,10 @@ Other known weaknesses and gaps:
   because each of its 277 timers has its own subtractor and compare, and one
   copy of lh_mit is 125,132 cells for its 64 four-entry queues. The full build
   is far past the 40,000 cells at which layout moves to the reduced build.
+- The transaction table of `lh_axi_ar` (64 entries of 88 bits) is held in
+  flops, although arrays over 4,096 bits belong in the RAM wrapper. The
+  address field is read at three indices in one cycle, so the table does not
+  fit one 1R1W tile as it stands.
 - `make pnr` is not written yet. Coverage is not run. The mutants of lh_rh and
   lh_mit are not drawn yet.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
