@@ -121,10 +121,12 @@ entries, 2 sub-banks, 16 rows, T of 8, sampling free) in `formal/`, not on the
 RTL of `lh_rh`, which has no parameters for those sizes yet. The completion
 bound of mitigation is not proved.
 
-Synthesis on ASAP7 at 320 MHz is set up (`make synth`) but the full build has
-not been synthesized to the end, so its cell count, area and slack are not
-measured. Single units were synthesized with `make synth-unit`, which runs the
-same flow on one unit without timing. Layout has not been run. Line and
+Synthesis on ASAP7 at 320 MHz is set up (`make synth`), but neither the full
+nor the reduced build has been synthesized to the end, so their cell count,
+area and slack are not measured. Single units were synthesized with `make
+synth-unit`, which runs the same flow on one unit without timing. The
+scheduler (`lh_sched`), `lh_ecc`, `lh_phy`, `lh_csr` and `lh_map` have not
+been synthesized with it. Layout has not been run. Line and
 branch coverage are not run yet.
 
 | figure | target | measured | make target |
@@ -188,8 +190,8 @@ Other known weaknesses and gaps:
   equivalent (a condition that both builds evaluate alike) and m026 is
   equivalent once the scheduler runs. The rows of lh_phy and the other rows of
   lh_sched have not been run.
-- `make synth` has not completed on the full build, so no failing path of the
-  full build is known and none has been fixed. The longest expected paths are
+- `make synth` has not completed on either build, so no failing path is known
+  and none has been fixed. The longest expected paths are
   the scheduler's pick (issue-register masks, 64-entry readiness select and
   age order, now also the mitigation hold), tracker stage C, and the W path
   of a port (WREADY to the per-transaction counters). `rd_phy_err` has a
