@@ -29,8 +29,8 @@ export ADDER_MAP_FILE     =
 
 # read_slang makes every unpacked array a memory with one write port per
 # unrolled assignment (2,944 in each lh_mit, 1,024 in each lh_sched_rq), and
-# Yosys's memory passes then run for hours. The RAMs are instances of
-# lh_ram_1r1w, so nothing else is meant to be a memory.
+# Yosys then spends minutes per unit in its memory passes. The RAMs are
+# instances of lh_ram_1r1w, so nothing else is meant to be a memory.
 export SYNTH_SLANG_ARGS = --no-implicit-memories
 
 # the speed script runs ABC's choice computation six times (&dch, &synch2) on
