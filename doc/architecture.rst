@@ -961,14 +961,19 @@ lh_mit     125,132  15,770.8  0      64 four-entry mitigation queues, each entry
                                      with its victim range (low, high and
                                      aggressor rows), compares and adders
 lh_ref     1,041    130.9     0
+lh_sched   279,348  32,644.3  13     per-bank views of the row picker
+                                     (``lh_sched_row``, 107,348 cells,
+                                     10,310.9), read and write queues with
+                                     their compare arrays (60,045 and 57,282
+                                     cells), two age matrices (24,947 cells),
+                                     five pickers (26,517 cells)
 =========  =======  ========  =====  ============================================
 
-The scheduler has not been synthesized to the end. Its largest part is the
-per-bank view of the row picker (``lh_sched_row``), in which each of the 64
-banks compares the bank of all 96 queue entries and finds two and three hits
-with two 96-bit subtractions. The tracker, timers and mitigation queues above
-are replicated in the same way, once per sub-bank or bank, so their cost grows
-with the bank count of the build.
+In the per-bank view of the row picker each of the 64 banks compares the bank
+of all 96 queue entries and finds two and three hits with two 96-bit
+subtractions. The tracker, timers and mitigation queues above are replicated
+in the same way, once per sub-bank or bank, so their cost grows with the bank
+count of the build.
 
 
 Units not yet built

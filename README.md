@@ -124,9 +124,8 @@ bound of mitigation is not proved.
 Synthesis on ASAP7 at 320 MHz is set up (`make synth`), but neither the full
 nor the reduced build has been synthesized to the end, so their cell count,
 area and slack are not measured. Single units were synthesized with `make
-synth-unit`, which runs the same flow on one unit without timing. The
-scheduler (`lh_sched`), `lh_ecc`, `lh_phy`, `lh_csr` and `lh_map` have not
-been synthesized with it. Layout has not been run. Line and
+synth-unit`, which runs the same flow on one unit without timing. `lh_ecc`,
+`lh_phy`, `lh_csr` and `lh_map` have not been synthesized with it. Layout has not been run. Line and
 branch coverage are not run yet.
 
 | figure | target | measured | make target |
@@ -138,6 +137,7 @@ branch coverage are not run yet.
 | lh_rh, one copy | none set | 34,234 cells, 10,182.4 um2 with 22 tiles | `make synth-unit UNIT=lh_rh` |
 | lh_mit, one copy | none set | 125,132 cells, 15,770.8 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_ref, one copy | none set | 1,041 cells, 130.9 um2 | `make synth-unit UNIT=lh_ref` |
+| lh_sched, one copy | none set | 279,348 cells, 32,644.3 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
 
 ## Known issues
 
@@ -203,9 +203,12 @@ Other known weaknesses and gaps:
   replicated per-bank logic of lh_bank and lh_mit. The flow now reads without
   implicit memories and maps with the ABC area script. The area script trades
   some delay for run time, so the slack it reports is pessimistic.
-- Synthesis is large for a controller. One copy of lh_bank is 51,813 cells
-  because each of its 277 timers has its own subtractor and compare, and one
-  copy of lh_mit is 125,132 cells for its 64 four-entry queues. The full build
+- Synthesis is large for a controller. One copy of lh_sched is 279,348 cells,
+  107,348 of them in the per-bank views of the row picker. One copy of
+  lh_bank is 51,813 cells because each of its 277 timers has its own
+  subtractor and compare, and one copy of lh_mit is 125,132 cells for its 64
+  four-entry queues. The Yosys run of lh_sched alone took 36 minutes, most of
+  it in ABC on the row picker. The full build
   is far past the 40,000 cells at which layout moves to the reduced build.
 - The transaction table of `lh_axi_ar` (64 entries of 88 bits) is held in
   flops, although arrays over 4,096 bits belong in the RAM wrapper. The
