@@ -35,7 +35,7 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang test elab model mutants clean synth
+.PHONY: all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth
 all: lint test elab
 
 test:
@@ -44,7 +44,7 @@ test:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)); \
 		scripts/summarize.sh $(BUILD)/results $(XFAIL_FILE) $(TESTS)
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-tiles
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/verilator.vlt $(RTL_FULL) --top-module lh_top
@@ -52,6 +52,15 @@ lint-verilator:
 	for u in $(RTL_UNITS); do \
 		$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/verilator.vlt rtl/$$u.v --top-module $$u || exit 1; \
 		$(VERILATOR) --lint-only -Wall -Irtl $(RTL_DEFINES_REDUCED) rtl/lint/verilator.vlt rtl/$$u.v --top-module $$u || exit 1; \
+	done
+
+# the ASAP7 tile build of the RAM wrapper in the shapes it is used in
+RAM_SHAPES := 688:256:8:688 688:32:5:688 576:32:5:8 576:32:5:576 512:32:5:512 640:16:4:640
+lint-tiles:
+	@for shape in $(RAM_SHAPES); do \
+		set -- $$(echo $$shape | tr : ' '); \
+		$(VERILATOR) --lint-only -Wall -Irtl +define+LH_ASAP7_RAM rtl/lint/verilator.vlt dv/models/fakeregfile_*.v \
+			rtl/lh_ram_1r1w.v --top-module lh_ram_1r1w -GWIDTH=$$1 -GDEPTH=$$2 -GADDR_W=$$3 -GMASK_GRAN=$$4 || exit 1; \
 	done
 
 lint-slang:
@@ -107,9 +116,14 @@ formal-model:
 	@$(BUILD)/formal/tb_lh_rh_seq/Vtb_lh_rh_seq +seed=7 | tee $(BUILD)/formal/tb_lh_rh_seq.log | tail -3; \
 		grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log
 
-# ASAP7 synthesis of the full build and its slow-corner timing (outside CI)
+# ASAP7 synthesis and slow-corner timing, LH_BUILD=full or reduced (outside CI)
 synth:
 	syn/synth.sh
+
+# one unit alone, for example make synth-unit UNIT=lh_bank
+synth-unit:
+	@test -n "$(UNIT)" || (echo "synth-unit needs UNIT"; exit 1)
+	LH_UNIT=$(UNIT) syn/synth.sh
 
 mutants:
 	MUTANT_JOBS=$(or $(MUTANT_JOBS),3) scripts/mutants.sh ci

@@ -959,7 +959,7 @@ command is issued for a rank that was asleep.
 The terms below are formed in every cycle from the registered state and the
 inputs of that cycle.
 
-===============  ==============================================================
+===============  =======================================================
 term             definition
 ===============  ==============================================================
 wake[r]          ``rank_work[r]`` or ``mit_work[r]`` or ``ref_due[r]``
@@ -1127,6 +1127,78 @@ of ``lh_csr_rh`` (``reg_addr``, ``reg_write``, ``reg_wdata``, ``reg_hit``,
 ``ev_pd_entry``, ``ev_sr_entry`` (one bit per subchannel) and ``gate_enable``
 (four bits per subchannel). Its outputs are the ``cfg_`` ports of ``lh_pm`` by
 the same names. It holds no interrupt.
+=======
+RAM tiles
+---------
+
+The ASAP7 build of ``lh_ram_1r1w`` (define ``LH_ASAP7_RAM``) places every
+array of more than 4,096 bits in register-file tiles, which are 1R1W macros
+with a bit write mask and a registered read. Arrays of up to 32 words use
+32x46 tiles, arrays of up to 64 words use 64x64 tiles, and deeper arrays use
+rows of 128x64 tiles selected by the upper address bits. The row of the last
+read is registered with the read, because a tile holds its read data until
+the next read. Smaller arrays stay in flops. A read of the word written in the
+same cycle returns the old word in both builds. The tile models in
+``dv/models`` follow the same rules.
+
+==========================  ============  ==========  ==================  ======
+array                       unit          words x     tiles per copy      copies,
+                                          bits                            full build
+==========================  ============  ==========  ==================  ======
+write data buffer           lh_axi_wr     32 x 576    13 of 32x46         4
+reorder buffer bank         lh_axi_rob    32 x 512    12 of 32x46         8
+write queue data            lh_sched_wq   32 x 576    13 of 32x46         2
+write data delay            lh_phy        16 x 640    14 of 32x46         2
+tracker words               lh_rh         256 x 688   22 of 128x64        2
+==========================  ============  ==========  ==================  ======
+
+The full build therefore contains 202 tiles of 32x46 and 44 of 128x64. In the
+reduced build the tracker has 32 words and uses 15 tiles of 32x46.
+
+Synthesis cost
+--------------
+
+The table gives the cells and area of one copy of each unit that has been
+synthesized alone with ``make synth-unit UNIT=...`` (ASAP7, the flow of
+``syn/config.mk``, full build). Area is in square micrometres and includes
+the register-file tiles.
+
+=========  =======  ========  =====  ============================================
+unit       cells    area      tiles  largest parts
+=========  =======  ========  =====  ============================================
+lh_axi     92,546   14,976.7  37     ``lh_axi_ar`` (45,905 cells, 5,845.1) with
+                                     its 64 read transactions, ``lh_axi_wr``
+                                     (19,395 cells, 2,534.3), the four-entry R
+                                     output FIFO in flops (11,828 cells), the
+                                     write data buffer and reorder buffer in
+                                     13 and 24 tiles
+lh_bank    51,813   5,850.7   0      277 programmable timers (three per bank,
+                                     the rest per group and rank), each with
+                                     its own decrement, load subtraction and
+                                     compare
+lh_rh      34,234   10,182.4  22     tracker words in 128x64 tiles (6,256.8 with
+                                     the row select), three stages of 688-bit
+                                     word registers, ``lh_rh_update`` (10,518
+                                     cells, 1,094.8) with 24 tag compares and
+                                     the decrement of every count
+lh_mit     125,132  15,770.8  0      64 four-entry mitigation queues, each entry
+                                     with its victim range (low, high and
+                                     aggressor rows), compares and adders
+lh_ref     1,041    130.9     0
+lh_sched   279,348  32,644.3  13     per-bank views of the row picker
+                                     (``lh_sched_row``, 107,348 cells,
+                                     10,310.9), read and write queues with
+                                     their compare arrays (60,045 and 57,282
+                                     cells), two age matrices (24,947 cells),
+                                     five pickers (26,517 cells)
+=========  =======  ========  =====  ============================================
+
+In the per-bank view of the row picker each of the 64 banks compares the bank
+of all 96 queue entries and finds two and three hits with two 96-bit
+subtractions. The tracker, timers and mitigation queues above are replicated
+in the same way, once per sub-bank or bank, so their cost grows with the bank
+count of the build.
+
 
 Units not yet built
 -------------------

@@ -16,9 +16,9 @@ set dir $::env(REPORTS_DIR)
 set f [open $dir/lh_sta_summary.txt w]
 puts $f "corner WC"
 puts $f "clock_period [format %.1f [get_property [get_clocks clk] period]]"
-# worst slack, positive when met; the sta:: commands return seconds
-puts $f "wns [format %.1f [sta::time_sta_ui [sta::worst_slack_cmd max]]]"
-puts $f "tns [format %.1f [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]"
+# worst slack is positive when met
+puts $f "wns [format %.1f [worst_slack -max]]"
+puts $f "tns [format %.1f [total_negative_slack -max]]"
 puts $f "setup_violations [sta::endpoint_violation_count max]"
 close $f
 
@@ -26,7 +26,8 @@ close $f
 report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -slack_max 0 -sort_by_slack -format summary \
   > $dir/lh_sta_failing.txt
-# the worst paths in full
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
-  -sort_by_slack -fields {fanout input_pin} -digits 1 > $dir/lh_sta_worst.txt
+# the worst paths in full, one per endpoint
+report_checks -path_delay max -group_path_count 300 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -sort_by_slack -fields {fanout input_pin} -digits 1 \
+  > $dir/lh_sta_worst.txt
 exit

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 """Summary of make synth: cells and area by unit, macros, slack and failing paths.
 
-Usage: syn_report.py REPORTS_DIR RESULTS_DIR
+Usage: syn_report.py [--unit MODULE] REPORTS_DIR RESULTS_DIR
+
+With --unit, the synthesis of that module alone is summarized and there is no
+timing.
 
 Reads REPORTS_DIR/synth_stat.txt (Yosys stat), RESULTS_DIR/1_2_yosys.v (to map
-instance paths to modules) and REPORTS_DIR/lh_sta_{summary,failing}.txt
+instance paths to modules) and REPORTS_DIR/lh_sta_{summary,failing,worst}.txt
 (syn/sta.tcl). A missing report or a line that no rule below accepts is an
 error: the script prints it and exits with status 1.
 """
@@ -56,85 +59,92 @@ def unit_of(module, units):
 
 
 # ---------------------------------------------------------------- yosys stat
-STAT_NUM = re.compile(r"^\s+(\d+|-)\s+([0-9.]+|-)\s(.+)$")
+# the stat columns print large areas as 1.47E+03, so areas come from the
+# "Chip area" lines and the columns are only used for counts
+NUMBER = r"(\d+|-)"
+AREA = r"([0-9.]+(?:E[+-]\d+)?|-)"
 STAT_KINDS = {"wires", "wire bits", "public wires", "public wire bits", "ports",
               "port bits", "memories", "memory bits", "processes", "cells",
               "submodules"}
 STAT_IGNORE = [
     re.compile(r"^\s*$"),
+    re.compile(r"^Found gzip magic in file `.+', decompressing using zlib\.$"),
     re.compile(r"^\d+\. Printing statistics\.$"),
     re.compile(r"^\s+\+-+(Local )?Count(, excluding submodules| including submodules)\.$"),
     re.compile(r"^\s+\|\s+\+-(Local )?Area(, excluding submodules| including submodules)\.$"),
     re.compile(r"^\s+\|\s+\|\s*$"),
     re.compile(r"^\s+of which used for sequential elements: [0-9.]+ \([0-9.]+%\)$"),
 ]
+STAT_KIND_ROW = re.compile(r"^\s+" + NUMBER + r"\s+" + AREA + r" (" + "|".join(STAT_KINDS) + r")$")
+STAT_ITEM_ROW = re.compile(r"^\s+(\d+)\s+" + AREA + r"   (\S+)$")
+STAT_TOTAL_ROW = re.compile(r"^\s+(\d+)\s+" + AREA + r"\s+(\S+)$")
 
 
 def parse_stat(path):
-    modules = {}   # name -> {"cells": n, "area": a, "types": {t: (n, a)}, "subs": {m: n}}
-    top_area = None
+    """per module: own cell count, own area, cell types and submodule counts"""
+    modules = {}
+    top = None
     top_cells = None
-    section = None  # module name, "hierarchy" or "total"
+    top_area = None
+    section = None
     kind = None
     for lineno, line in enumerate(read_lines(path), 1):
         m = re.match(r"^=== (.+) ===$", line)
         if m:
             section = "hierarchy" if m.group(1) == "design hierarchy" else m.group(1)
             if section != "hierarchy":
-                modules[section] = {"cells": 0, "area": 0.0, "types": {}, "subs": {}}
+                modules[section] = {"cells": None, "area": None, "types": {}, "subs": {}}
             kind = None
             continue
         if any(p.match(line) for p in STAT_IGNORE):
             continue
-        m = re.match(r"^\s+Chip area for (top )?module '(.+)': ([0-9.]+)$", line)
-        if m:
-            if m.group(1):
-                top_area = float(m.group(3))
-            continue
         m = re.match(r"^\s+Area for cell type (\S+) is unknown!$", line)
         if m:
             raise ReportError(f"{path}:{lineno}: cell without area {m.group(1)}")
-        m = STAT_NUM.match(line)
+        m = re.match(r"^\s+Chip area for (top )?module '(.+)': ([0-9.]+)$", line)
         if m and section is not None:
-            count, area, name = m.groups()
-            n = 0 if count == "-" else int(count)
-            a = 0.0 if area == "-" else float(area)
-            if section == "hierarchy":
-                if name.startswith(" "):
-                    raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-                if name in STAT_KINDS:
-                    # totals of the whole design, after the per-module rows
-                    section = "total"
-                    kind = name
-                    if name == "cells":
-                        top_cells = n
-                continue
-            if section == "total":
-                if name in STAT_KINDS:
-                    kind = name
-                    if name == "cells":
-                        top_cells = n
-                elif not name.startswith("  "):
-                    raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-                continue
-            mod = modules[section]
-            if name in STAT_KINDS:
-                kind = name
-                if name == "cells":
-                    mod["cells"] = n
-                    mod["area"] = a
-                continue
-            if name.startswith("  ") and kind in ("cells", "submodules"):
-                item = name.strip()
-                if kind == "cells":
-                    mod["types"][item] = (n, a)
+            name = m.group(2).lstrip("\\")
+            if m.group(1):
+                top_area = float(m.group(3))
+            elif name in modules:
+                modules[name]["area"] = float(m.group(3))
+            else:
+                raise ReportError(f"{path}:{lineno}: area of unknown module {name}")
+            continue
+        m = STAT_KIND_ROW.match(line)
+        if m and section is not None:
+            kind = m.group(3)
+            if kind == "cells":
+                count = 0 if m.group(1) == "-" else int(m.group(1))
+                if section == "hierarchy":
+                    top_cells = count
                 else:
-                    mod["subs"][item] = n
-                continue
+                    modules[section]["cells"] = count
+            continue
+        m = STAT_ITEM_ROW.match(line)
+        if m and section == "hierarchy" and kind in ("cells", "submodules"):
+            continue
+        if m and section is not None and kind in ("cells", "submodules"):
+            table = "types" if kind == "cells" else "subs"
+            modules[section][table][m.group(3)] = int(m.group(1))
+            continue
+        m = STAT_TOTAL_ROW.match(line)
+        if m and section == "hierarchy" and kind is None:
+            if top is None:
+                top = m.group(3)
+            continue
         raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-    if not modules or top_area is None or top_cells is None:
+    for name, info in modules.items():
+        if info["cells"] is None or info["area"] is None:
+            raise ReportError(f"{path}: module {name} has no cell count or area")
+    # a design without submodules has no hierarchy section
+    if top is None and len(modules) == 1:
+        top = next(iter(modules))
+        top_cells = modules[top]["cells"]
+        top_area = modules[top]["area"]
+    if not modules or top is None or top_area is None or top_cells is None:
         raise ReportError(f"{path}: no statistics found")
-    return modules, top_cells, top_area
+    return modules, top, top_cells, top_area
 
 
 # ------------------------------------------------------- netlist hierarchy
@@ -170,19 +180,20 @@ def instance_paths(top, insts):
     while stack:
         prefix, mod = stack.pop()
         for name, ref in insts.get(mod, {}).items():
-            path = f"{prefix}{name}/" if prefix or True else name
+            path = f"{prefix}{name}/"
             paths.append((path, ref))
             stack.append((path, ref))
     return paths
 
 
 def module_of_pin(pin, paths):
-    """the module of the deepest kept instance whose path starts the pin name"""
-    best = ("", None)
-    for prefix, mod in paths:
-        if pin.startswith(prefix) and len(prefix) >= len(best[0]):
-            best = (prefix, mod)
-    return best[1]
+    """the module of the deepest kept instance whose path starts the name"""
+    parts = pin.split("/")
+    for depth in range(len(parts) - 1, -1, -1):
+        prefix = "".join(p + "/" for p in parts[:depth])
+        if prefix in paths:
+            return paths[prefix]
+    return None
 
 
 # ------------------------------------------------------------------ timing
@@ -199,6 +210,16 @@ def parse_sta_summary(path):
     return values
 
 
+PORT_KINDS = ("input", "output", "inout")
+
+
+def instance(pin, kind):
+    """a port name, or the instance of a cell pin as the full reports name it"""
+    if kind in PORT_KINDS:
+        return pin
+    return pin.rsplit("/", 1)[0]
+
+
 def parse_failing(path):
     rows = []
     for lineno, line in enumerate(read_lines(path), 1):
@@ -208,37 +229,66 @@ def parse_failing(path):
             continue
         if line.strip() == "No paths found.":
             continue
-        m = re.match(r"^(\S+) \((\S+)\) (\S+) \((\S+)\)\s+(-?[0-9.]+)( \(VIOLATED\))?$", line)
+        m = re.match(r"^(\S+) \((\S+)\)\s+(\S+) \((\S+)\)\s+(-?[0-9.]+)( \(VIOLATED\))?$", line)
         if not m:
             raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-        rows.append((m.group(1), m.group(3), float(m.group(5))))
+        rows.append((instance(m.group(1), m.group(2)), instance(m.group(3), m.group(4)),
+                     float(m.group(5)), m.group(2) in PORT_KINDS, m.group(4) in PORT_KINDS))
     return rows
 
 
+def parse_worst(path):
+    """cells on each fully reported path, by (start, end)"""
+    cells = {}
+    start = end = None
+    count = 0
+    pin_row = re.compile(r"^\s+(\d+)?\s+-?[0-9.]+\s+-?[0-9.]+ [v^] (\S+) \((\S+)\)$")
+    for line in read_lines(path):
+        m = re.match(r"^Startpoint: (\S+)", line)
+        if m:
+            start, end, count = m.group(1), None, 0
+            continue
+        m = re.match(r"^Endpoint: (\S+)", line)
+        if m:
+            end = m.group(1)
+            continue
+        m = pin_row.match(line)
+        if m and m.group(1) and "/" in m.group(2):
+            count += 1
+            continue
+        if re.match(r"^\s+-?[0-9.]+\s+slack \((VIOLATED|MET)\)$", line) and start and end:
+            cells[(start, end)] = count
+    return cells
+
+
 def stem(pin):
-    """a register or port name without bit indices and the pin"""
-    name = re.sub(r"/[A-Za-z0-9_]+$", "", pin) if "/" in pin else pin
-    name = re.sub(r"\[\d+\]", "[*]", name)
+    """a register or port name without bit indices"""
+    name = re.sub(r"\[\d+\]", "[*]", pin)
     name = re.sub(r"_\d+_$", "", name)
     name = re.sub(r"\$_[A-Z0-9_]+_", "", name)
     return name
 
 
 def main():
-    if len(sys.argv) != 3:
+    args = sys.argv[1:]
+    expected_top = "lh_top"
+    unit_only = False
+    if len(args) == 4 and args[0] == "--unit":
+        expected_top = args[1]
+        unit_only = True
+        args = args[2:]
+    if len(args) != 2:
         print(__doc__, file=sys.stderr)
         return 2
-    reports, results = sys.argv[1], sys.argv[2]
+    reports, results = args
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
     units = [os.path.splitext(os.path.basename(f))[0]
              for f in read_lines(os.path.join(root, "rtl", "lh_top.f"))
              if f.strip() and not f.startswith("#")]
 
-    modules, top_cells, top_area = parse_stat(os.path.join(reports, "synth_stat.txt"))
-    top = [m for m in modules if base_name(m) == "lh_top"]
-    if len(top) != 1:
-        raise ReportError("synth_stat.txt: no single lh_top module")
-    top = top[0]
+    modules, top, top_cells, top_area = parse_stat(os.path.join(reports, "synth_stat.txt"))
+    if base_name(top) != expected_top:
+        raise ReportError(f"synth_stat.txt: top module is {top}")
 
     # instance counts of each kept module, and its unit: helpers such as the RAM
     # wrapper count toward the unit that instantiates them
@@ -268,7 +318,7 @@ def main():
         u = mod_unit[mod]
         cells, area = by_unit.get(u, (0, 0.0))
         by_unit[u] = (cells + k * info["cells"], area + k * info["area"])
-        for t, (n, _a) in info["types"].items():
+        for t, n in info["types"].items():
             if t.startswith(MACRO_PREFIX):
                 macros[t] += k * n
                 macros_by_unit[u] += k * n
@@ -305,11 +355,14 @@ def main():
         print(f"{t:<22}{n:>5}")
     print(f"{'total':<22}{sum(macros.values()):>5}")
     print()
+    if unit_only:
+        return 0
 
     summary = parse_sta_summary(os.path.join(reports, "lh_sta_summary.txt"))
     failing = parse_failing(os.path.join(reports, "lh_sta_failing.txt"))
+    path_cells = parse_worst(os.path.join(reports, "lh_sta_worst.txt"))
     insts = parse_instances(os.path.join(results, "1_2_yosys.v"), modules)
-    paths = instance_paths(top, insts)
+    paths = dict(instance_paths(top, insts))
 
     print(f"== timing at corner {summary['corner']}, period {summary['clock_period']} ps")
     print(f"worst negative slack {summary['wns']} ps")
@@ -317,28 +370,33 @@ def main():
     print(f"failing endpoints {summary['setup_violations']}")
     print()
 
-    def where(pin):
-        mod = module_of_pin(pin, paths)
-        if "/" not in pin:
+    def where(name, is_port):
+        if is_port:
             return "port"
-        return mod_unit.get(mod, "?") if mod else "?"
+        mod = module_of_pin(name, paths)
+        if mod is None or mod not in mod_unit:
+            raise ReportError(f"no module found for {name}")
+        return mod_unit[mod]
 
     groups = collections.OrderedDict()
-    for start, end, slack in failing:
-        key = (where(start), stem(start), where(end), stem(end))
+    for start, end, slack, start_port, end_port in failing:
+        key = (where(start, start_port), stem(start), where(end, end_port), stem(end))
         if key not in groups:
-            groups[key] = [slack, 0]
+            # cells on the worst path of the group, when it is among the full reports
+            groups[key] = [slack, 0, path_cells.get((start, end))]
         groups[key][1] += 1
-    print("== failing paths by start and end point (worst first; endpoints per group)")
-    print(f"{'slack':>8} {'ends':>5}  start unit: start -> end unit: end")
-    for (su, s, eu, e), (slack, n) in list(groups.items())[:40]:
-        print(f"{slack:>8.1f} {n:>5}  {su}: {s} -> {eu}: {e}")
+    print("== failing paths by start and end point (worst first; endpoints per group;")
+    print("   cells on the worst path of the group where it is reported in full)")
+    print(f"{'slack':>8} {'ends':>5} {'cells':>5}  start unit: start -> end unit: end")
+    for (su, s, eu, e), (slack, n, c) in list(groups.items())[:40]:
+        shown = "-" if c is None else str(c)
+        print(f"{slack:>8.1f} {n:>5} {shown:>5}  {su}: {s} -> {eu}: {e}")
     if len(groups) > 40:
         print(f"... {len(groups) - 40} more groups")
     print()
     by_end_unit = collections.OrderedDict()
-    for start, end, slack in failing:
-        u = where(end)
+    for start, end, slack, _start_port, end_port in failing:
+        u = where(end, end_port)
         if u not in by_end_unit:
             by_end_unit[u] = [slack, 0, start, end]
         by_end_unit[u][1] += 1

@@ -12,7 +12,7 @@ TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_ecc.c dv/cmodel/lh_cmode
 
 # more, smaller compile units: at the default of one group per job a unit of the top level
 # needs about 10 GB in the compiler
-TOP_VFLAGS := --output-groups 24 -Idv/tb
+TOP_VFLAGS := --output-groups 24 --output-split-cfuncs 1000 -Idv/tb
 
 $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 

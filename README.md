@@ -94,6 +94,14 @@ make lint test elab mutants
 ordering rules and the tracker pipeline) outside CI, and needs the Debian
 package rumur. `make formal` runs the SymbiYosys proofs outside CI.
 
+`make synth` runs the OpenROAD flow's Yosys synthesis on ASAP7 (needs
+`FLOW_HOME`), times the netlist at the slow corner on data pins and prints
+cells and area by unit, macros, worst and total negative slack and the failing
+paths by start and end point. `LH_BUILD` chooses the full build (default) or
+the reduced build, and the same `syn/config.mk` and `syn/lehira.sdc` will
+drive `make pnr`. The work folder is `build/synth_full` or
+`build/synth_reduced`. It runs outside CI.
+
 ## Results
 
 Measured in the test configuration (DDR5-5120, 16 Gb x4). The bandwidth
@@ -127,8 +135,23 @@ retires within the mitigation bound with the model's timing in place of the
 DRAM terms. It also still proves the algorithm model in `formal/lh_rh_seq.v`.
 The assumptions and gaps are listed in the verification document.
 
-No synthesis, timing or layout has been run. Line and branch coverage are not
-run yet.
+Synthesis on ASAP7 at 320 MHz is set up (`make synth`), but neither the full
+nor the reduced build has been synthesized to the end, so their cell count,
+area and slack are not measured. Single units were synthesized with `make
+synth-unit`, which runs the same flow on one unit without timing. `lh_ecc`,
+`lh_phy`, `lh_csr` and `lh_map` have not been synthesized with it. Layout has not been run. Line and
+branch coverage are not run yet.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| worst setup slack at 320 MHz, slow corner, full build | 0 or more | not measured | `make synth` |
+| cells and area, full build | none set | not measured | `make synth` |
+| lh_axi, one copy | none set | 92,546 cells, 14,976.7 um2 with 37 tiles | `make synth-unit UNIT=lh_axi` |
+| lh_bank, one copy | none set | 51,813 cells, 5,850.7 um2 | `make synth-unit UNIT=lh_bank` |
+| lh_rh, one copy | none set | 34,234 cells, 10,182.4 um2 with 22 tiles | `make synth-unit UNIT=lh_rh` |
+| lh_mit, one copy | none set | 125,132 cells, 15,770.8 um2 | `make synth-unit UNIT=lh_mit` |
+| lh_ref, one copy | none set | 1,041 cells, 130.9 um2 | `make synth-unit UNIT=lh_ref` |
+| lh_sched, one copy | none set | 279,348 cells, 32,644.3 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
 
 ## Known issues
 
@@ -210,12 +233,31 @@ Other known weaknesses and gaps:
   than once while `T_RRD_S`, `T_RRD_L` or `T_FAW` holds a bank back.
   `lh_mit_chk` checks the bound for every entry, but only in the
   configurations that the tests run.
-- No synthesis or static timing has been run. The longest expected paths are
+- `make synth` has not completed on either build, so no failing path is known
+  and none has been fixed. The longest expected paths are
   the scheduler's pick (issue-register masks, 64-entry readiness select and
   age order, now also the mitigation hold), tracker stage C, and the W path
-  of a port (WREADY to the per-transaction counters). `rd_phy_err` has a short
-  combinational path from `m_phy_rdata_valid`.
-- Coverage, `make synth` and `make pnr` are not written yet.
+  of a port (WREADY to the per-transaction counters). `rd_phy_err` has a
+  short combinational path from `m_phy_rdata_valid`.
+- The first full-build synthesis ran for hours for two reasons. read_slang
+  made every unpacked array a memory with one write port per unrolled
+  assignment, most of them in lh_mit and the scheduler queues, and ABC's speed
+  script repeats its choice computation six times, which is slow on the
+  replicated per-bank logic of lh_bank and lh_mit. The flow now reads without
+  implicit memories and maps with the ABC area script. The area script trades
+  some delay for run time, so the slack it reports is pessimistic.
+- Synthesis is large for a controller. One copy of lh_sched is 279,348 cells,
+  107,348 of them in the per-bank views of the row picker. One copy of
+  lh_bank is 51,813 cells because each of its 277 timers has its own
+  subtractor and compare, and one copy of lh_mit is 125,132 cells for its 64
+  four-entry queues. The Yosys run of lh_sched alone took 36 minutes, most of
+  it in ABC on the row picker. The full build
+  is far past the 40,000 cells at which layout moves to the reduced build.
+- The transaction table of `lh_axi_ar` (64 entries of 88 bits) is held in
+  flops, although arrays over 4,096 bits belong in the RAM wrapper. The
+  address field is read at three indices in one cycle, so the table does not
+  fit one 1R1W tile as it stands.
+- `make pnr` is not written yet. Coverage is not run.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
