@@ -119,19 +119,13 @@ module lh_mit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) mit_idle |-> (queue_count == '0))
   else $error("lh_mit_chk: idle with a queued entry");
 
-  // mitigation bound: time, victims served and refreshes at their bound since each trigger
+  // mitigation bound: time, victims served and refreshes of the rank since each trigger
   longint cycle;
-  logic [RANKS-1:0] urgent_q;
-  int busy_banks;
+  wire ref_urgent_unused = ^ref_urgent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cycle <= 0;
     else cycle <= cycle + 1;
-    urgent_q <= ref_urgent;
-  end
-
-  always_comb begin
-    busy_banks = $countones(bank_busy);
   end
 
   wire row_ref = (row_op == `LH_OP_REFAB) || (row_op == `LH_OP_REFSB);
@@ -231,7 +225,7 @@ module lh_mit_chk #(
     // one record per queued entry, in queue order
     longint born_q[$];
     longint victims_q[$];
-    longint busy_q[$];
+    longint busy_rec_q[$];
     longint refresh_q[$];
     int row_q[$];
     logic [3:0] owed_q[$];
@@ -271,10 +265,10 @@ module lh_mit_chk #(
       head_late = 1'b0;
       if (born_q.size() != 0) begin
         retire_late = retired &&
-            (cycle - 1 - born_q[0] > mit_bound(victims_q[0], busy_q[0], refresh_q[0]));
+            (cycle - 1 - born_q[0] > mit_bound(victims_q[0], busy_rec_q[0], refresh_q[0]));
         retire_owed = retired && (owed_q[0] != 4'd0);
         head_late = !retired &&
-            (cycle - born_q[0] > mit_bound(victims_q[0] + 1, busy_q[0], refresh_q[0]));
+            (cycle - born_q[0] > mit_bound(victims_q[0] + 1, busy_rec_q[0], refresh_q[0]));
       end
     end
 
@@ -282,7 +276,7 @@ module lh_mit_chk #(
       if (!rst_n) begin
         born_q.delete();
         victims_q.delete();
-        busy_q.delete();
+        busy_rec_q.delete();
         refresh_q.delete();
         row_q.delete();
         owed_q.delete();
@@ -292,14 +286,14 @@ module lh_mit_chk #(
         if (retired && (born_q.size() != 0)) begin
           void'(born_q.pop_front());
           void'(victims_q.pop_front());
-          void'(busy_q.pop_front());
+          void'(busy_rec_q.pop_front());
           void'(refresh_q.pop_front());
           void'(row_q.pop_front());
           void'(owed_q.pop_front());
         end
         foreach (born_q[e]) begin
           if (mit_act) victims_q[e] = victims_q[e] + 1;
-          if (busy_banks > busy_q[e]) busy_q[e] = busy_banks;
+          if (busy_banks > busy_rec_q[e]) busy_rec_q[e] = busy_banks;
           if (rank_refresh) refresh_q[e] = refresh_q[e] + 1;
         end
         if (mit_act && (row_q.size() != 0) && (offset_of(row_q[0], int'(row_row)) >= 0)) begin
@@ -308,7 +302,7 @@ module lh_mit_chk #(
         if (trig_here && !trig_widen) begin
           born_q.push_back(cycle - 3);
           victims_q.push_back(longint'(served_hist[0]) + longint'(served_hist[1]) + longint'(mit_act));
-          busy_q.push_back(busy_banks);
+          busy_rec_q.push_back(busy_banks);
           refresh_q.push_back(0);
           row_q.push_back(int'(trig_row));
           owed_q.push_back(victims_of(int'(trig_row)));

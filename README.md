@@ -202,14 +202,14 @@ Other known weaknesses and gaps:
   (`top_rh_fail_closed`, `top_rh_meter`, `top_rh_telemetry`) need
   mitigations and stopped at the mitigation checker's stale history before it
   was fixed.
-- `make formal` fails. In `lh_mit`, a widening trigger that lowers a head
-  entry's range in the cycle in which the row picker takes that bank's offer
-  is served against the widened low end, so the new lowest victim is never
-  activated (task `lh_mit_formal serve`, a trace of 12 cycles). It needs a
-  mitigation ACT four cycles after the previous one to the bank, which DDR5
-  timing does not allow but the timing registers do. The check that a retiring
-  entry has activated every victim (task `lh_mit_formal served`) fails on the
-  same case.
+- `make formal` fails. `lh_mit` used to serve a mitigation ACT against a head
+  low end that a widening trigger lowered in the cycle of the offer, so the
+  new lowest victim was never activated (task `lh_mit_formal serve`). A bank
+  is no longer offered in the cycle of its own widening, and `serve` now
+  passes by k-induction. Task `served` (abc pdr) did not decide within its
+  240-second limit after the fix, and the cover task fails because its cover
+  of a widening in the cycle of a taken offer can no longer be reached. The
+  cover has not been rewritten yet.
 - The formal proofs of `lh_rh` take the LIGHT, OVERLAP and HEAVY conditions
   from the tracker's own mode, fix T at 8 and use one rank. The proof of
   `lh_mit` replaces the scheduler and the bank timers by a model without
