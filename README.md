@@ -158,24 +158,21 @@ branch coverage are not run yet.
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and CI reports them as skipped. At the time of writing:
 
-- `top_rh_double`, `top_rh_heavy_exit`, `top_rh_back_to_back`,
-  `top_rh_thresholds` and `top_rh_radius2` stop on the mitigation checker's
-  victim order. A mitigation ACT offered in the cycle in which a widening
-  trigger of its bank arrived was issued with the old low end, and the entry
-  then stepped on from the lowered one, so one row of the widened range was
-  skipped. `lh_mit` no longer offers a bank in the cycle of its widening.
-  The fix has been simulated only in a scratch testbench of `lh_mit`, and
-  these tests have not been run again since.
 - `top_rh_benign_bw`: the benign port keeps 25.6% of its unattacked
   bandwidth beside the 28-row many-sided attack, against the target of 80%.
   It kept 39.5% before the tracker was wired in, so most of the loss comes
   from how the scheduler serves the attacker's single-bank stream. That cause
   is not found yet.
-- `top_reduced_refresh` stopped at its first mitigation on the checker's
-  stale history, which is fixed (`top_refresh` passes), but the reduced build
-  has not been run again since.
+- `top_rh_back_to_back`: the scoreboard, the bound checks and the oracle find
+  no error, but the test's own check sees no two ACTs to one sub-bank two
+  cycles apart, so its traffic does not reach that corner case.
+- `top_rh_meter`: a throttled port admitted 1,672 lines in a throttled span
+  where the test allows 1,600. The test's slack of 16 lines per span for
+  reads buffered ahead of the line splitter is an assumption, not a figure of
+  the specification, and which side is wrong is not decided yet.
 - `top_reduced_seq_bw`: 84.0% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
+- `make formal` (outside CI): see below.
 
 Other known weaknesses and gaps:
 
@@ -196,12 +193,6 @@ Other known weaknesses and gaps:
 - Tracker stage C (24 tag compares, entry select, decrement-all) meets 320 MHz
   in a stand-alone synthesis of that stage only after buffering, with 30 ps of
   slack; with real wires it is expected to fail.
-- At the top level, configuration and word parity (`top_rh_cfg_parity`,
-  `top_rh_word_parity`) pass with the tracker scoreboard. Refused applies,
-  fail-closed sampling, metering and the tracker register contents
-  (`top_rh_fail_closed`, `top_rh_meter`, `top_rh_telemetry`) need
-  mitigations and stopped at the mitigation checker's stale history before it
-  was fixed.
 - `make formal` fails. `lh_mit` used to serve a mitigation ACT against a head
   low end that a widening trigger lowered in the cycle of the offer, so the
   new lowest victim was never activated (task `lh_mit_formal serve`). A bank
@@ -214,19 +205,15 @@ Other known weaknesses and gaps:
   from the tracker's own mode, fix T at 8 and use one rank. The proof of
   `lh_mit` replaces the scheduler and the bank timers by a model without
   refresh and never queues more than two entries in a bank. The mitigation
-  bound twins in `lh_mit_chk` were run only in `top_rh_single`, which stops
-  at the known mitigation check before any of them fires.
-- By reading, an owed refresh that is not yet at its bound can issue while a
-  bank with a queued mitigation waits for its timers, because the row picker
-  offers mitigation only to banks whose ACT is allowed. Such a refresh blocks
-  the bank for T_RFC1 and is not counted in the specification's mitigation
-  bound, which adds time only for a refresh at its bound.
+  bound twins in `lh_mit_chk` run in every top-level test, with the bound of
+  the interface specification (a REFSB is charged as a REFAB there).
 - Three mutant rows are equivalent to the RTL: m016 and m030 unconditionally
   (eqy), and m026 only while init done does not fall without a reset (a miter
   proved by sby). Two waivers are allowed, so m016 and m030 are waived and
   lh_sched, whose rows are otherwise all killed, does not run its mutants in
-  CI. The lh_mit rows are drawn but not run, because the top-level tracker
-  tests fail without a mutant. See `doc/verification_mutants.rst`.
+  CI. The lh_mit rows are drawn but not run yet: their tests now pass, but
+  each row needs its own top-level build of about 20 minutes. See
+  `doc/verification_mutants.rst`.
 - The mitigation bound of the interface specification is argued from the
   row picker's order, not proved. Round-robin order among the banks with
   mitigation work may let a bank of another rank or bank group go first more
