@@ -38,7 +38,8 @@ module lh_bank #(
     output wire [RANKS*4-1:0]         refsb_ok
 );
 
-  localparam TIMER_W = 10;
+  localparam TIMER_W = 8;
+  localparam LONG_TIMER_W = 10;
   localparam FAW_SLOTS = 4;
 
   // issue register decode
@@ -87,11 +88,26 @@ module lh_bank #(
 
   // bank reuse values. An auto-precharge also waits for tRAS in the device, so the next
   // activate of a bank is held to tRAS + tRP after its activate as well as to tRC.
-  wire [TIMER_W-1:0] ras_rp = {2'b00, cfg_t_ras} + {2'b00, cfg_t_rp};
-  wire [TIMER_W-1:0] rc_value = {2'b00, cfg_t_rc};
-  wire [TIMER_W-1:0] act_to_act = (ras_rp > rc_value) ? ras_rp : rc_value;
-  wire [TIMER_W-1:0] rda_to_act = {2'b00, cfg_t_rtp} + {2'b00, cfg_t_rp};
-  wire [TIMER_W-1:0] wra_to_act = {2'b00, cfg_t_wr} + {2'b00, cfg_t_rp};
+  wire [LONG_TIMER_W-1:0] ras_rp = {2'b00, cfg_t_ras} + {2'b00, cfg_t_rp};
+  wire [LONG_TIMER_W-1:0] rc_value = {2'b00, cfg_t_rc};
+  wire [LONG_TIMER_W-1:0] act_to_act = (ras_rp > rc_value) ? ras_rp : rc_value;
+  wire [LONG_TIMER_W-1:0] rda_to_act = {2'b00, cfg_t_rtp} + {2'b00, cfg_t_rp};
+  wire [LONG_TIMER_W-1:0] wra_to_act = {2'b00, cfg_t_wr} + {2'b00, cfg_t_rp};
+
+  // activate timer loads of the issue register, shared by the banks
+  reg [LONG_TIMER_W-1:0] row_act_value;
+  wire [LONG_TIMER_W-1:0] col_act_value = (col_op == `LH_OP_RDA) ? rda_to_act : wra_to_act;
+
+  always @* begin
+    row_act_value = {2'b00, cfg_t_rp};
+    if (row_act) begin
+      row_act_value = act_to_act;
+    end else if (row_refab) begin
+      row_act_value = cfg_t_rfc1;
+    end else if (row_refsb) begin
+      row_act_value = cfg_t_rfcsb;
+    end
+  end
 
   // per-rank and per-group timer readiness
   wire [RANKS-1:0] rrd_s_ready;
@@ -120,12 +136,13 @@ module lh_bank #(
   wire rtw_next_unused;
 
   lh_bank_timer #(
-      .WIDTH(TIMER_W)
+      .WIDTH(TIMER_W),
+      .KEEP_LONGER(0)
   ) u_rtw (
       .clk(clk),
       .rst_n(rst_n),
       .load(col_rd),
-      .load_value({2'b00, cfg_t_rtw}),
+      .load_value(cfg_t_rtw),
       .ready(rtw_ready),
       .ready_next(rtw_next_unused)
   );
@@ -150,51 +167,56 @@ module lh_bank #(
       wire rank_cas_next_unused;
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_rrd_s (
           .clk(clk),
           .rst_n(rst_n),
           .load(row_act & row_hit),
-          .load_value({2'b00, cfg_t_rrd_s}),
+          .load_value(cfg_t_rrd_s),
           .ready(rrd_s_ready[r]),
           .ready_next(rrd_s_next_unused)
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_ccd_s_rd (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_rd & col_hit),
-          .load_value({2'b00, cfg_t_ccd_s}),
+          .load_value(cfg_t_ccd_s),
           .ready(ccd_s_rd_ready[r]),
           .ready_next(ccd_s_rd_next_unused)
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_ccd_s_wr (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_wr & col_hit),
-          .load_value({2'b00, cfg_t_ccd_s}),
+          .load_value(cfg_t_ccd_s),
           .ready(ccd_s_wr_ready[r]),
           .ready_next(ccd_s_wr_next_unused)
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_wtr_s (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_wr & col_hit),
-          .load_value({2'b00, cfg_t_wtr_s}),
+          .load_value(cfg_t_wtr_s),
           .ready(wtr_s_ready[r]),
           .ready_next(wtr_s_next_unused)
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(LONG_TIMER_W),
+          .KEEP_LONGER(1)
       ) u_rfc (
           .clk(clk),
           .rst_n(rst_n),
@@ -205,12 +227,13 @@ module lh_bank #(
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_rank_cas (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_any & col_hit),
-          .load_value({2'b00, cfg_t_rank}),
+          .load_value(cfg_t_rank),
           .ready(rank_cas_ready[r]),
           .ready_next(rank_cas_next_unused)
       );
@@ -220,12 +243,13 @@ module lh_bank #(
         wire faw_next_unused;
 
         lh_bank_timer #(
-            .WIDTH(TIMER_W)
+            .WIDTH(TIMER_W),
+            .KEEP_LONGER(0)
         ) u_faw (
             .clk(clk),
             .rst_n(rst_n),
             .load(row_act & row_hit & (faw_pointer_reg == f)),
-            .load_value({2'b00, cfg_t_faw}),
+            .load_value(cfg_t_faw),
             .ready(faw_ready[f]),
             .ready_next(faw_next_unused)
         );
@@ -256,45 +280,49 @@ module lh_bank #(
       wire wtr_l_next_unused;
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_rrd_l (
           .clk(clk),
           .rst_n(rst_n),
           .load(row_act & row_hit),
-          .load_value({2'b00, cfg_t_rrd_l}),
+          .load_value(cfg_t_rrd_l),
           .ready(rrd_l_ready[g]),
           .ready_next(rrd_l_next_unused)
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_ccd_l_rd (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_rd & col_hit),
-          .load_value({2'b00, cfg_t_ccd_l}),
+          .load_value(cfg_t_ccd_l),
           .ready(ccd_l_rd_ready[g]),
           .ready_next(ccd_l_rd_next_unused)
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_ccd_l_wr (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_wr & col_hit),
-          .load_value({2'b00, cfg_t_ccd_l}),
+          .load_value(cfg_t_ccd_l),
           .ready(ccd_l_wr_ready[g]),
           .ready_next(ccd_l_wr_next_unused)
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_wtr_l (
           .clk(clk),
           .rst_n(rst_n),
           .load(col_wr & col_hit),
-          .load_value({2'b00, cfg_t_wtr_l}),
+          .load_value(cfg_t_wtr_l),
           .ready(wtr_l_ready[g]),
           .ready_next(wtr_l_next_unused)
       );
@@ -321,27 +349,15 @@ module lh_bank #(
       wire other_rank_cas = (RANKS > 1) ? (col_any & ~col_rank_hit) : 1'b0;
       wire cas_next_unused;
 
-      reg [TIMER_W-1:0] act_load_value;
       wire act_load = (row_bank_hit & (row_act | row_pre)) | (row_rank_hit & (row_preab | row_refab))
                     | refsb_hit | (col_bank_hit & col_ap);
-
-      always @* begin
-        act_load_value = {2'b00, cfg_t_rp};
-        if (row_bank_hit & row_act) begin
-          act_load_value = act_to_act;
-        end else if (row_rank_hit & row_refab) begin
-          act_load_value = cfg_t_rfc1;
-        end else if (refsb_hit) begin
-          act_load_value = cfg_t_rfcsb;
-        end else if (col_bank_hit & (col_op == `LH_OP_RDA)) begin
-          act_load_value = rda_to_act;
-        end else if (col_bank_hit & (col_op == `LH_OP_WRA)) begin
-          act_load_value = wra_to_act;
-        end
-      end
+      wire act_row_first = (row_bank_hit & row_act) | (row_rank_hit & row_refab) | refsb_hit;
+      wire act_from_col = col_bank_hit & col_ap & ~act_row_first;
+      wire [LONG_TIMER_W-1:0] act_load_value = act_from_col ? col_act_value : row_act_value;
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(LONG_TIMER_W),
+          .KEEP_LONGER(1)
       ) u_act (
           .clk(clk),
           .rst_n(rst_n),
@@ -352,24 +368,26 @@ module lh_bank #(
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(0)
       ) u_cas (
           .clk(clk),
           .rst_n(rst_n),
           .load(row_bank_hit & row_act),
-          .load_value({2'b00, cfg_t_rcd}),
+          .load_value(cfg_t_rcd),
           .ready(cas_ready[b]),
           .ready_next(cas_next_unused)
       );
 
       lh_bank_timer #(
-          .WIDTH(TIMER_W)
+          .WIDTH(TIMER_W),
+          .KEEP_LONGER(1)
       ) u_pre (
           .clk(clk),
           .rst_n(rst_n),
           .load((row_bank_hit & row_act) | (col_bank_hit & col_any)),
-          .load_value((row_bank_hit & row_act) ? {2'b00, cfg_t_ras} :
-                      (col_rd ? {2'b00, cfg_t_rtp} : {2'b00, cfg_t_wr})),
+          .load_value((row_bank_hit & row_act) ? cfg_t_ras :
+                      (col_rd ? cfg_t_rtp : cfg_t_wr)),
           .ready(pre_ready[b]),
           .ready_next(pre_ready_next[b])
       );

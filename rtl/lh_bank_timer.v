@@ -1,5 +1,6 @@
 module lh_bank_timer #(
-    parameter WIDTH = 8
+    parameter WIDTH = 8,
+    parameter KEEP_LONGER = 1
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -9,29 +10,37 @@ module lh_bank_timer #(
     output wire             ready_next
 );
 
+  // the load comes from the issue register and the pick runs one cycle ahead of it, so a
+  // constraint of n cycles leaves n-2 to count. The count runs down to FREE_CYCLES instead
+  // of zero, which lets every timer load the register value as it is.
+  localparam [WIDTH-1:0] FREE_CYCLES = 2;
+
   reg  [WIDTH-1:0] count_reg;
   reg  [WIDTH-1:0] count_next;
   reg              ready_reg;
 
   wire [WIDTH-1:0] count_decrement;
-  wire [WIDTH-1:0] load_remaining;
+  wire             load_wins;
 
   assign count_decrement = (count_reg != {WIDTH{1'b0}}) ? count_reg - 1'b1 : {WIDTH{1'b0}};
 
-  // the load comes from the issue register and the pick runs one cycle ahead of it,
-  // so a constraint of n cycles leaves n-2 cycles to count (the issue-register mask covers the first)
-  localparam [WIDTH-1:0] FREE_CYCLES = 2;
-
-  assign load_remaining = (load_value > FREE_CYCLES) ? load_value - FREE_CYCLES : {WIDTH{1'b0}};
+  // a timer with several load values keeps the longer of the count and the load
+  generate
+    if (KEEP_LONGER != 0) begin : g_keep
+      assign load_wins = load_value > count_decrement;
+    end else begin : g_take
+      assign load_wins = 1'b1;
+    end
+  endgenerate
 
   always @* begin
     count_next = count_decrement;
-    if (load && (load_remaining > count_decrement)) begin
-      count_next = load_remaining;
+    if (load && load_wins) begin
+      count_next = load_value;
     end
   end
 
-  assign ready_next = (count_next == {WIDTH{1'b0}});
+  assign ready_next = (count_next <= FREE_CYCLES);
   assign ready = ready_reg;
 
   always @(posedge clk) begin
