@@ -46,6 +46,17 @@ module lh_axi_ar (
   localparam TXNS = `LH_RD_TXNS;
   localparam TXN_W = 6;
 
+  // transaction record, one word of the tables
+  localparam REC_ID = 0;
+  localparam REC_ADDR = REC_ID + `LH_AXI_ID_W;
+  localparam REC_LEN = REC_ADDR + `LH_AXI_ADDR_W;
+  localparam REC_SIZE = REC_LEN + `LH_AXI_LEN_W;
+  localparam REC_BURST = REC_SIZE + 3;
+  localparam REC_CLASS = REC_BURST + 2;
+  localparam REC_LINES = REC_CLASS + 2;
+  localparam REC_WRAP = REC_LINES + 9;
+  localparam REC_W = REC_WRAP + 4;
+
   integer e;
   integer k;
 
@@ -80,15 +91,8 @@ module lh_axi_ar (
     end
   endfunction
 
-  // transaction fields
+  // fields searched or read at several indices in one cycle, in flops
   reg [`LH_AXI_ID_W-1:0] id_reg[0:TXNS-1];
-  reg [`LH_AXI_ADDR_W-1:0] addr_reg[0:TXNS-1];
-  reg [`LH_AXI_LEN_W-1:0] len_reg[0:TXNS-1];
-  reg [2:0] size_reg[0:TXNS-1];
-  reg [1:0] burst_reg[0:TXNS-1];
-  reg [1:0] class_reg[0:TXNS-1];
-  reg [8:0] lines_reg[0:TXNS-1];
-  reg [3:0] wrap_lines_reg[0:TXNS-1];
   reg [TXN_W-1:0] id_next_reg[0:TXNS-1];
   reg [5:0] head_slot_reg[0:TXNS-1];
 
@@ -214,6 +218,10 @@ module lh_axi_ar (
   assign pred_found = |(tail_match & ~done_hit);
 
   // line walker load
+  wire [REC_W-1:0] walk_record;
+  wire [REC_W-1:0] cand_record;
+  wire [REC_W-1:0] next_record;
+  wire [REC_W-1:0] pick_record;
   wire walk_last;
   wire walk_free;
   wire load;
@@ -252,12 +260,12 @@ module lh_axi_ar (
     if (load) begin
       walk_active_next = 1'b1;
       walk_txn_next = split_index;
-      walk_line_next = addr_reg[split_index][`LH_AXI_ADDR_W-1:6];
-      walk_left_next = lines_reg[split_index];
-      walk_wrap_next = (burst_reg[split_index] == `LH_BURST_WRAP);
-      walk_mask_next = wrap_lines_reg[split_index];
+      walk_line_next = walk_record[REC_ADDR+6+:`LH_LINE_ADDR_W];
+      walk_left_next = walk_record[REC_LINES+:9];
+      walk_wrap_next = (walk_record[REC_BURST+:2] == `LH_BURST_WRAP);
+      walk_mask_next = walk_record[REC_WRAP+:4];
       walk_first_next = 1'b1;
-      walk_class_next = class_reg[split_index];
+      walk_class_next = walk_record[REC_CLASS+:2];
       split_next = split_reg + 1'b1;
     end
   end
@@ -265,11 +273,6 @@ module lh_axi_ar (
   // oldest eligible burst, held in a register for r
   reg                      cand_valid_reg;
   reg  [        TXN_W-1:0] cand_txn_reg;
-  reg  [ `LH_AXI_ID_W-1:0] cand_id_reg;
-  reg  [             11:0] cand_addr_reg;
-  reg  [`LH_AXI_LEN_W-1:0] cand_len_reg;
-  reg  [              2:0] cand_size_reg;
-  reg  [              1:0] cand_burst_reg;
   reg  [              5:0] cand_slot_reg;
 
   reg  [         TXNS-1:0] eligible;
@@ -334,15 +337,11 @@ module lh_axi_ar (
     end
   end
 
+  // the pick table is read with the candidate, so its read data is the candidate's record
   always @(posedge clk) begin
     if (!keep_cand) begin
-      cand_txn_reg   <= others_index;
-      cand_id_reg    <= id_reg[others_index];
-      cand_addr_reg  <= addr_reg[others_index][11:0];
-      cand_len_reg   <= len_reg[others_index];
-      cand_size_reg  <= size_reg[others_index];
-      cand_burst_reg <= burst_reg[others_index];
-      cand_slot_reg  <= head_slot_reg[others_index];
+      cand_txn_reg  <= others_index;
+      cand_slot_reg <= head_slot_reg[others_index];
     end
   end
 
@@ -464,13 +463,6 @@ module lh_axi_ar (
   always @(posedge clk) begin
     if (ar_fire) begin
       id_reg[tail_index] <= s_axi_arid;
-      addr_reg[tail_index] <= addr_norm;
-      len_reg[tail_index] <= s_axi_arlen;
-      size_reg[tail_index] <= size_clamp;
-      burst_reg[tail_index] <= burst_norm;
-      class_reg[tail_index] <= class_norm;
-      lines_reg[tail_index] <= lines_norm;
-      wrap_lines_reg[tail_index] <= wrap_line_mask;
     end
     if (head_valid) begin
       head_slot_reg[head_txn] <= head_slot;
@@ -485,6 +477,104 @@ module lh_axi_ar (
     end
   end
 
+  // record tables, one copy per read index: the walker's next burst, the candidate search
+  // and the successor of the burst held by r. A word written in the cycle of its read comes
+  // from the accept register instead, because the tables return the old word.
+  wire [REC_W-1:0] ar_record;
+  reg  [REC_W-1:0] ar_record_reg;
+  wire [TXN_W-1:0] walk_read_index;
+  wire [REC_W-1:0] walk_read_data;
+  reg              walk_bypass_reg;
+  wire [TXN_W-1:0] fetch_held;
+  wire [TXN_W-1:0] fetch_successor;
+  wire [TXN_W-1:0] fetch_cand;
+  wire [TXN_W-1:0] next_read_index;
+  wire [REC_W-1:0] next_read_data;
+  reg              next_bypass_reg;
+
+  assign ar_record = {wrap_line_mask, lines_norm, class_norm, burst_norm, size_clamp, s_axi_arlen, addr_norm,
+                      s_axi_arid};
+  assign walk_read_index = split_next[TXN_W-1:0];
+
+  // r holds the picked burst as its youngest from the next cycle, so the successor is
+  // fetched a cycle ahead, including a same-id link made by this cycle's accept. pick_take
+  // comes late from r, so the fetches are formed for each outcome and it selects last.
+  assign fetch_held = (ar_fire && tail_match[held_txn]) ? tail_index : id_next_reg[held_txn];
+  assign fetch_successor = (ar_fire && tail_match[successor]) ? tail_index : id_next_reg[successor];
+  assign fetch_cand = (ar_fire && tail_match[cand_txn_reg]) ? tail_index : id_next_reg[cand_txn_reg];
+  assign next_read_index = !pick_take ? fetch_held : (use_successor ? fetch_successor : fetch_cand);
+
+  always @(posedge clk) begin
+    if (ar_fire) begin
+      ar_record_reg <= ar_record;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_bypass_reg <= 1'b0;
+      next_bypass_reg <= 1'b0;
+    end else begin
+      walk_bypass_reg <= ar_fire && (walk_read_index == tail_index);
+      next_bypass_reg <= ar_fire && (next_read_index == tail_index);
+    end
+  end
+
+  lh_ram_1r1w #(
+      .WIDTH(REC_W),
+      .DEPTH(TXNS),
+      .ADDR_W(TXN_W),
+      .MASK_GRAN(REC_W)
+  ) u_walk_table (
+      .clk    (clk),
+      .wr_en  (ar_fire),
+      .wr_addr(tail_index),
+      .wr_data(ar_record),
+      .wr_mask(1'b1),
+      .rd_en  (1'b1),
+      .rd_addr(walk_read_index),
+      .rd_data(walk_read_data)
+  );
+
+  lh_ram_1r1w #(
+      .WIDTH(REC_W),
+      .DEPTH(TXNS),
+      .ADDR_W(TXN_W),
+      .MASK_GRAN(REC_W)
+  ) u_pick_table (
+      .clk    (clk),
+      .wr_en  (ar_fire),
+      .wr_addr(tail_index),
+      .wr_data(ar_record),
+      .wr_mask(1'b1),
+      .rd_en  (!keep_cand),
+      .rd_addr(others_index),
+      .rd_data(cand_record)
+  );
+
+  lh_ram_1r1w #(
+      .WIDTH(REC_W),
+      .DEPTH(TXNS),
+      .ADDR_W(TXN_W),
+      .MASK_GRAN(REC_W)
+  ) u_next_table (
+      .clk    (clk),
+      .wr_en  (ar_fire),
+      .wr_addr(tail_index),
+      .wr_data(ar_record),
+      .wr_mask(1'b1),
+      .rd_en  (1'b1),
+      .rd_addr(next_read_index),
+      .rd_data(next_read_data)
+  );
+
+  assign walk_record = walk_bypass_reg ? ar_record_reg : walk_read_data;
+  assign next_record = next_bypass_reg ? ar_record_reg : next_read_data;
+
+  // the walker and r use parts of the record only
+  wire record_unused = ^{walk_record[REC_ID+:REC_ADDR+6-REC_ID], walk_record[REC_LEN+:REC_BURST-REC_LEN],
+                         pick_record[REC_ADDR+12+:REC_LEN-REC_ADDR-12], pick_record[REC_CLASS+:REC_W-REC_CLASS]};
+
   assign s_axi_arready = port_enable && arready_reg;
 
   assign line_valid = walk_active_reg;
@@ -494,13 +584,14 @@ module lh_axi_ar (
   assign line_last = (walk_left_reg == 9'd1);
   assign line_class = walk_class_reg;
 
+  assign pick_record = use_successor ? next_record : cand_record;
   assign pick_valid = cand_valid_reg || successor_ready;
   assign pick_txn = start_index;
-  assign pick_id = use_successor ? id_reg[successor] : cand_id_reg;
-  assign pick_addr = use_successor ? addr_reg[successor][11:0] : cand_addr_reg;
-  assign pick_len = use_successor ? len_reg[successor] : cand_len_reg;
-  assign pick_size = use_successor ? size_reg[successor] : cand_size_reg;
-  assign pick_burst = use_successor ? burst_reg[successor] : cand_burst_reg;
+  assign pick_id = pick_record[REC_ID+:`LH_AXI_ID_W];
+  assign pick_addr = pick_record[REC_ADDR+:12];
+  assign pick_len = pick_record[REC_LEN+:`LH_AXI_LEN_W];
+  assign pick_size = pick_record[REC_SIZE+:3];
+  assign pick_burst = pick_record[REC_BURST+:2];
   assign pick_slot = use_successor ? head_slot_reg[successor] : cand_slot_reg;
 
   assign empty = (count_reg == {(TXN_W + 1) {1'b0}});

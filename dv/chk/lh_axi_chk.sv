@@ -253,6 +253,35 @@ module lh_axi_fifo_chk #(
 
 endmodule
 
+module lh_axi_ar_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    load,
+    input logic [5:0]              split_index,
+    input logic [`LH_AXI_ID_W-1:0] walk_id,
+    input logic [`LH_AXI_ID_W-1:0] split_id,
+    input logic                    cand_valid,
+    input logic [`LH_AXI_ID_W-1:0] cand_id,
+    input logic [`LH_AXI_ID_W-1:0] cand_table_id,
+    input logic                    successor_ready,
+    input logic [5:0]              successor,
+    input logic [5:0]              next_read_index,
+    input logic [`LH_AXI_ID_W-1:0] next_id,
+    input logic [`LH_AXI_ID_W-1:0] successor_table_id
+);
+
+  // each table copy returns the record of the index its reader uses
+  a_walk_record : assert property (@(posedge clk) disable iff (!rst_n)
+      load |-> walk_id == split_id);
+  a_cand_record : assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid |-> cand_id == cand_table_id);
+  a_next_fetched : assert property (@(posedge clk) disable iff (!rst_n)
+      successor_ready |-> $past(next_read_index) == successor);
+  a_next_record : assert property (@(posedge clk) disable iff (!rst_n)
+      successor_ready |-> next_id == successor_table_id);
+
+endmodule
+
 bind lh_axi lh_axi_chk #(
     .PORT(PORT)
 ) u_lh_axi_chk (
@@ -284,4 +313,21 @@ bind lh_axi_fifo lh_axi_fifo_chk #(
     .IDX_W(IDX_W)
 ) u_lh_axi_fifo_chk (
     .*
+);
+
+bind lh_axi_ar lh_axi_ar_chk u_lh_axi_ar_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .load              (load),
+    .split_index       (split_index),
+    .walk_id           (walk_record[REC_ID+:`LH_AXI_ID_W]),
+    .split_id          (id_reg[split_index]),
+    .cand_valid        (cand_valid_reg),
+    .cand_id           (cand_record[REC_ID+:`LH_AXI_ID_W]),
+    .cand_table_id     (id_reg[cand_txn_reg]),
+    .successor_ready   (successor_ready),
+    .successor         (successor),
+    .next_read_index   (next_read_index),
+    .next_id           (next_record[REC_ID+:`LH_AXI_ID_W]),
+    .successor_table_id(id_reg[successor])
 );
