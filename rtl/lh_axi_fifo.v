@@ -23,15 +23,25 @@ module lh_axi_fifo #(
   reg [IDX_W:0] count_reg;
   reg [IDX_W:0] count_next;
 
+  // pointers wrap at DEPTH, which need not be a power of two
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [IDX_W-1:0] LAST = LAST_INDEX[IDX_W-1:0];
+
+  wire [IDX_W-1:0] write_ptr_step;
+  wire [IDX_W-1:0] read_ptr_step;
+
+  assign write_ptr_step = (write_ptr_reg == LAST) ? {IDX_W{1'b0}} : write_ptr_reg + 1'b1;
+  assign read_ptr_step = (read_ptr_reg == LAST) ? {IDX_W{1'b0}} : read_ptr_reg + 1'b1;
+
   always @(*) begin
     read_ptr_next = read_ptr_reg;
     write_ptr_next = write_ptr_reg;
     count_next = count_reg;
     if (push) begin
-      write_ptr_next = write_ptr_reg + 1'b1;
+      write_ptr_next = write_ptr_step;
     end
     if (pop) begin
-      read_ptr_next = read_ptr_reg + 1'b1;
+      read_ptr_next = read_ptr_step;
     end
     if (push && !pop) begin
       count_next = count_reg + 1'b1;

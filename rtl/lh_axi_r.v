@@ -37,6 +37,10 @@ module lh_axi_r (
 
   localparam OUT_W = `LH_AXI_DATA_W + `LH_AXI_ID_W + 3;
 
+  // a beat is counted from its rob read, so three entries keep one beat per cycle with
+  // rready high: the one leaving, the one pushed and the one being read
+  localparam OUT_DEPTH = 3;
+
   // burst being delivered
   reg active_reg;
   reg active_next;
@@ -102,7 +106,7 @@ module lh_axi_r (
   wire [5:0] link_slot;
   wire [1:0] beat_resp;
 
-  assign out_room = ({1'b0, out_count} + {3'd0, read_valid_reg}) < 4'd4;
+  assign out_room = ({1'b0, out_count} + {3'd0, read_valid_reg}) < OUT_DEPTH;
   assign link_slot = slot_next[slot_reg*6+:6];
 
   // the last beat of a line waits for the link, because the burst may still be splitting
@@ -245,7 +249,7 @@ module lh_axi_r (
 
   lh_axi_fifo #(
       .WIDTH(OUT_W),
-      .DEPTH(4),
+      .DEPTH(OUT_DEPTH),
       .IDX_W(2)
   ) u_out (
       .clk       (clk),
