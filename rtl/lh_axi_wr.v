@@ -289,6 +289,8 @@ module lh_axi_wr (
 
   // completion events
   reg [SUB-1:0] wdone_hit;
+  reg [2:0] pending_drop;
+  reg [3:0] pending_delta;
 
   always @(*) begin
     for (k = 0; k < SUB; k = k + 1) begin
@@ -305,21 +307,21 @@ module lh_axi_wr (
     tail_next = tail_reg;
     count_next = count_reg;
 
+    // one add per entry of the pushed line less the completions
     for (e = 0; e < TXNS; e = e + 1) begin
-      pending_next[e] = pending_reg[e];
-      if (line_push && (walk_txn_reg == e[TXN_W-1:0])) begin
-        pending_next[e] = pending_next[e] + 9'd1;
-      end
+      pending_drop = 3'd0;
       for (k = 0; k < 2; k = k + 1) begin
         if (done_valid[k] && (done_txn[k*TXN_W+:TXN_W] == e[TXN_W-1:0])) begin
-          pending_next[e] = pending_next[e] - 9'd1;
+          pending_drop = pending_drop + 3'd1;
         end
       end
       for (k = 0; k < SUB; k = k + 1) begin
         if (wdone_hit[k] && (wdone_tag[k*TXN_W+:TXN_W] == e[TXN_W-1:0])) begin
-          pending_next[e] = pending_next[e] - 9'd1;
+          pending_drop = pending_drop + 3'd1;
         end
       end
+      pending_delta = {3'd0, line_push && (walk_txn_reg == e[TXN_W-1:0])} - {1'b0, pending_drop};
+      pending_next[e] = pending_reg[e] + {{5{pending_delta[3]}}, pending_delta};
     end
 
     for (k = 0; k < SUB; k = k + 1) begin
