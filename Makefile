@@ -55,7 +55,7 @@ lint-verilator:
 	done
 
 # the ASAP7 tile build of the RAM wrapper in the shapes it is used in
-RAM_SHAPES := 688:256:8:688 688:32:5:688 576:32:5:8 576:32:5:576 512:32:5:512 640:16:4:640
+RAM_SHAPES := 688:256:8:688 688:32:5:688 576:32:5:8 576:32:5:576 512:32:5:512 640:16:4:640 76:64:6:76
 lint-tiles:
 	@for shape in $(RAM_SHAPES); do \
 		set -- $$(echo $$shape | tr : ' '); \
