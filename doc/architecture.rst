@@ -168,6 +168,57 @@ current line of the oldest write burst. The WDB is read when the line is
 inserted. B responses are queued in AW order and leave when every line of the
 burst is complete.
 
+The record of a read burst (ID, address, length, size, burst type, class, line
+count and wrap mask, 76 bits) is written at AR into three copies of
+``lh_ram_1r1w`` of 64 words, one for each index that is read in a cycle:
+
+==============  ==========================================  =====================
+copy            read address                                used by
+==============  ==========================================  =====================
+walk table      the splitter's next burst                   splitter load
+pick table      the candidate index about to be registered  candidate for R
+next table      the same-ID successor of the burst that R   successor start
+                holds in the next cycle
+==============  ==========================================  =====================
+
+Each copy is read one cycle ahead of its use, so the candidate's record is the
+read data of the pick table, which is not read again while the candidate is
+kept. R holds a burst it takes as its youngest from the next cycle, so the next
+table is read at the successor of the burst being taken, or of the burst held
+when none is taken. A successor link made by an AR in the same cycle is
+included. A copy returns the old word when it is read in the cycle of its
+write, and that word is then taken from a register of the accepted record. The
+ID, which every AR searches, the successor links and the first ROB slot of each
+burst, which is written when the slot is allocated, stay in flops.
+
+Each write burst counts its lines that are pushed and not yet complete. The
+pushed line and the completions of a cycle are summed into one delta of -4 to
++1 per burst, so the count has a single adder.
+
+The R output FIFO has three entries. A beat takes its place at its ROB read,
+and one beat per cycle with ``rready`` high needs three places: the beat
+leaving, the beat pushed and the beat being read. ``rready`` does not enter
+the count because it would lengthen the path from R into the burst pick.
+
+Bank timers (lh_bank)
+---------------------
+
+Every constraint is a down-counter that the issue register loads with the
+register value as it is. The scheduler picks one cycle ahead of the issue
+register and the issue-register masks cover the cycle of the load, so a
+counter is ready at a count of 2 or less and a constraint of N cycles is met
+after N - 2 counts. The sums of the activate timer (tRAS + tRP, tRTP + tRP,
+tWR + tRP) and the load of each command are formed once and shared by the
+banks.
+
+A timer with one load value (tRCD, tFAW and the rank and bank-group timers)
+takes every load. The activate and precharge timers of a bank and the refresh
+timer of a rank have several load values and keep the longer of the running
+count and the new load. Note that after an apply that shortens a value, a
+timer with one load value takes the shorter count at its next load, so a
+command after the apply is timed from its predecessor by the new value only.
+Timers are 8 bits wide, and 10 bits where a refresh time or a sum is loaded.
+
 Scheduler (lh_sched)
 --------------------
 
@@ -1147,13 +1198,15 @@ array                       unit          words x     tiles per copy      copies
 ==========================  ============  ==========  ==================  ======
 write data buffer           lh_axi_wr     32 x 576    13 of 32x46         4
 reorder buffer bank         lh_axi_rob    32 x 512    12 of 32x46         8
+read transaction record     lh_axi_ar     64 x 76     2 of 64x64          12
 write queue data            lh_sched_wq   32 x 576    13 of 32x46         2
 write data delay            lh_phy        16 x 640    14 of 32x46         2
 tracker words               lh_rh         256 x 688   22 of 128x64        2
 ==========================  ============  ==========  ==================  ======
 
-The full build therefore contains 202 tiles of 32x46 and 44 of 128x64. In the
-reduced build the tracker has 32 words and uses 15 tiles of 32x46.
+The full build therefore contains 202 tiles of 32x46, 24 of 64x64 and 44 of
+128x64. In the reduced build the tracker has 32 words and uses 15 tiles of
+32x46, and the ports have the same 24 tiles of 64x64.
 
 Synthesis cost
 --------------
@@ -1166,16 +1219,19 @@ the register-file tiles.
 =========  =======  ========  =====  ============================================
 unit       cells    area      tiles  largest parts
 =========  =======  ========  =====  ============================================
-lh_axi     92,546   14,976.7  37     ``lh_axi_ar`` (45,905 cells, 5,845.1) with
-                                     its 64 read transactions, ``lh_axi_wr``
-                                     (19,395 cells, 2,534.3), the four-entry R
-                                     output FIFO in flops (11,828 cells), the
+lh_axi     58,382   12,054.9  43     ``lh_axi_wr`` (17,331 cells, 2,316.4),
+                                     ``lh_axi_ar`` (17,549 cells, 2,153.4)
+                                     with the IDs, links and state of its 64
+                                     reads, the three-entry R output FIFO in
+                                     flops (8,481 cells, 1,165.7), the read
+                                     records in six 64x64 tiles (1,376.1), the
                                      write data buffer and reorder buffer in
-                                     13 and 24 tiles
-lh_bank    51,813   5,850.7   0      277 programmable timers (three per bank,
-                                     the rest per group and rank), each with
-                                     its own decrement, load subtraction and
-                                     compare
+                                     13 and 24 tiles of 32x46
+lh_bank    35,213   4,232.7   0      277 programmable timers (three per bank,
+                                     the rest per group and rank), each a
+                                     down-counter with a load and a ready
+                                     decode, with a compare in the 130 timers
+                                     that have several load values
 lh_rh      34,234   10,182.4  22     tracker words in 128x64 tiles (6,256.8 with
                                      the row select), three stages of 688-bit
                                      word registers, ``lh_rh_update`` (10,518
