@@ -80,6 +80,7 @@ module lh_sched #(
   reg [1:0] cmd0_port_reg;
   reg [`LH_CMD_W-1:0] cmd1_reg;
   reg [`LH_RT_W-1:0] rd_tag_reg;
+  reg col_take_reg;
 
   // insertion
   wire rd_insert;
@@ -203,6 +204,8 @@ module lh_sched #(
   wire [`LH_RQ_DEPTH*BANK_IDX_W-1:0] rq_bank;
   wire rq_eligible_any;
   wire rq_aged_any;
+  wire rq_insert_hit;
+  wire [`LH_RQ_IDX_W:0] rq_act_hits;
 
   lh_sched_rq u_rq (
       .clk(clk),
@@ -242,6 +245,8 @@ module lh_sched #(
       .entry_aged(rq_aged),
       .entry_bank(rq_bank),
       .rank_waiting(rq_rank_waiting),
+      .insert_row_hit(rq_insert_hit),
+      .act_row_hits(rq_act_hits),
       .eligible_any(rq_eligible_any),
       .aged_any(rq_aged_any)
   );
@@ -267,6 +272,8 @@ module lh_sched #(
   wire wq_aged_any;
   wire merge_hold;
   wire merge_any;
+  wire wq_insert_hit;
+  wire [`LH_WQ_IDX_W:0] wq_act_hits;
 
   lh_sched_wq u_wq (
       .clk(clk),
@@ -319,6 +326,8 @@ module lh_sched #(
       .entry_bank(wq_bank),
       .entry_read(wq_read),
       .rank_waiting(wq_rank_waiting),
+      .insert_row_hit(wq_insert_hit),
+      .act_row_hits(wq_act_hits),
       .eligible_any(wq_eligible_any),
       .urgent_any(wq_urgent_any),
       .aged_any(wq_aged_any),
@@ -363,6 +372,15 @@ module lh_sched #(
       .wq_aged(wq_aged),
       .wq_bank(wq_bank),
       .wq_read(wq_read),
+      .rq_insert(rq_insert),
+      .rq_insert_hit(rq_insert_hit),
+      .rq_insert_bank(rq_insert_req[`LH_RQ_ADDR+`LH_A_BANK+:BANK_IDX_W]),
+      .wq_insert(wq_insert),
+      .wq_insert_hit(wq_insert_hit),
+      .wq_insert_bank(wq_insert_req[`LH_WQ_ADDR+`LH_A_BANK+:BANK_IDX_W]),
+      .rq_act_hits(rq_act_hits),
+      .wq_act_hits(wq_act_hits),
+      .col_take(col_take_reg),
       .rq_act_found(rq_act_found),
       .rq_act_addr(rq_act_addr),
       .rq_act_port(rq_act_port),
@@ -452,12 +470,14 @@ module lh_sched #(
       cmd0_port_reg <= 2'd0;
       cmd1_reg <= {`LH_CMD_W{1'b0}};
       rd_tag_reg <= {`LH_RT_W{1'b0}};
+      col_take_reg <= 1'b0;
     end else begin
       cmd0_reg <= row_cmd;
       cmd0_mit_reg <= row_mit;
       cmd0_port_reg <= row_port;
       cmd1_reg <= col_cmd;
       rd_tag_reg <= col_tag | ((rq_take && rq_cas_scrub) ? scrub_tag : {`LH_RT_W{1'b0}});
+      col_take_reg <= rq_take | wr_take;
     end
   end
 

@@ -22,6 +22,15 @@ module lh_sched_row #(
     input  wire [WQ_DEPTH-1:0]            wq_aged,
     input  wire [WQ_DEPTH*BANK_IDX_W-1:0] wq_bank,
     input  wire [WQ_DEPTH-1:0]            wq_read,
+    input  wire                           rq_insert,
+    input  wire                           rq_insert_hit,
+    input  wire [BANK_IDX_W-1:0]          rq_insert_bank,
+    input  wire                           wq_insert,
+    input  wire                           wq_insert_hit,
+    input  wire [BANK_IDX_W-1:0]          wq_insert_bank,
+    input  wire [`LH_RQ_IDX_W:0]          rq_act_hits,
+    input  wire [`LH_WQ_IDX_W:0]          wq_act_hits,
+    input  wire                           col_take,
     input  wire                           rq_act_found,
     input  wire [`LH_A_W-1:0]             rq_act_addr,
     input  wire [1:0]                     rq_act_port,
@@ -60,6 +69,7 @@ module lh_sched_row #(
 
   localparam ENTRIES = RQ_DEPTH + WQ_DEPTH;
   localparam [1:0] POLICY_OPEN = 2'd1;
+  localparam COUNT_W = `LH_RQ_IDX_W + 2;
 
   // issue register decode
   wire [3:0] row_op = cmd0[`LH_C_OP+:4];
@@ -81,69 +91,70 @@ module lh_sched_row #(
   integer b;
   integer r;
 
+  // bank of every entry, decoded once
+  reg [BANKS-1:0] rd_map[0:RQ_DEPTH-1];
+  reg [BANKS-1:0] wr_map[0:WQ_DEPTH-1];
+  integer e;
+
+  always @* begin
+    for (e = 0; e < RQ_DEPTH; e = e + 1) begin
+      rd_map[e] = {{(BANKS - 1) {1'b0}}, rq_valid[e]} << rq_bank[e*BANK_IDX_W+:BANK_IDX_W];
+    end
+    for (e = 0; e < WQ_DEPTH; e = e + 1) begin
+      wr_map[e] = {{(BANKS - 1) {1'b0}}, wq_valid[e]} << wq_bank[e*BANK_IDX_W+:BANK_IDX_W];
+    end
+  end
+
+  // entry classes, partial writes waiting for their merge read count as reads
+  wire [ENTRIES-1:0] class_hit_rd = {wq_hit & wq_read, rq_hit};
+  wire [ENTRIES-1:0] class_miss_rd = {~wq_hit & wq_read, ~rq_hit};
+  wire [ENTRIES-1:0] class_aged_miss_rd = {~wq_hit & wq_aged & wq_read, ~rq_hit & rq_aged};
+  wire [ENTRIES-1:0] class_aged_hit = {wq_hit & wq_aged, rq_hit & rq_aged};
+  wire [WQ_DEPTH-1:0] class_hit_wr = wq_hit & ~wq_read;
+  wire [WQ_DEPTH-1:0] class_miss_wr = ~wq_hit & ~wq_read;
+  wire [WQ_DEPTH-1:0] class_aged_miss_wr = ~wq_hit & wq_aged & ~wq_read;
+
   // per-bank view of both queues, registered
   reg [BANKS-1:0] hit_rd_reg;
   reg [BANKS-1:0] hit_wr_reg;
   reg [BANKS-1:0] miss_rd_reg;
   reg [BANKS-1:0] miss_wr_reg;
   reg [BANKS-1:0] aged_miss_rd_reg;
-  reg [BANKS-1:0] aged_hit_rd_reg;
-  reg [BANKS-1:0] aged_hit_wr_reg;
   reg [BANKS-1:0] aged_miss_wr_reg;
-  reg [BANKS-1:0] work_reg;
-  reg [BANKS-1:0] hits_two_reg;
-  reg [BANKS-1:0] hits_three_reg;
+  reg [BANKS-1:0] aged_hit_reg;
 
-  wire [BANKS-1:0] hit_rd;
-  wire [BANKS-1:0] hit_wr;
-  wire [BANKS-1:0] miss_rd;
-  wire [BANKS-1:0] miss_wr;
-  wire [BANKS-1:0] aged_miss_rd;
-  wire [BANKS-1:0] aged_hit_rd;
-  wire [BANKS-1:0] aged_hit_wr;
-  wire [BANKS-1:0] aged_miss_wr;
-  wire [BANKS-1:0] work;
-  wire [BANKS-1:0] hits_two;
-  wire [BANKS-1:0] hits_three;
-  wire [ENTRIES-1:0] all_hit = {wq_hit, rq_hit};
+  reg [BANKS-1:0] hit_rd;
+  reg [BANKS-1:0] hit_wr;
+  reg [BANKS-1:0] miss_rd;
+  reg [BANKS-1:0] miss_wr;
+  reg [BANKS-1:0] aged_miss_rd;
+  reg [BANKS-1:0] aged_miss_wr;
+  reg [BANKS-1:0] aged_hit;
 
-  genvar gb;
-  genvar ge;
-  generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_view
-      localparam [BANK_IDX_W-1:0] BANK_INDEX = gb;
-      wire [RQ_DEPTH-1:0] rd_in;
-      wire [WQ_DEPTH-1:0] wr_in;
-      wire [ENTRIES-1:0] hits;
-      wire [ENTRIES-1:0] hits_after_one;
-      wire [ENTRIES-1:0] hits_after_two;
-
-      for (ge = 0; ge < RQ_DEPTH; ge = ge + 1) begin : g_rd
-        assign rd_in[ge] = rq_valid[ge] & (rq_bank[ge*BANK_IDX_W+:BANK_IDX_W] == BANK_INDEX);
-      end
-      for (ge = 0; ge < WQ_DEPTH; ge = ge + 1) begin : g_wr
-        assign wr_in[ge] = wq_valid[ge] & (wq_bank[ge*BANK_IDX_W+:BANK_IDX_W] == BANK_INDEX);
-      end
-
-      // partial writes waiting for their merge read count as reads
-      assign hit_rd[gb] = |(rd_in & rq_hit) | |(wr_in & wq_hit & wq_read);
-      assign hit_wr[gb] = |(wr_in & wq_hit & ~wq_read);
-      assign miss_rd[gb] = |(rd_in & ~rq_hit) | |(wr_in & ~wq_hit & wq_read);
-      assign miss_wr[gb] = |(wr_in & ~wq_hit & ~wq_read);
-      assign aged_miss_rd[gb] = |(rd_in & ~rq_hit & rq_aged) | |(wr_in & ~wq_hit & wq_aged & wq_read);
-      assign aged_miss_wr[gb] = |(wr_in & ~wq_hit & wq_aged & ~wq_read);
-      assign aged_hit_rd[gb] = |(rd_in & rq_hit & rq_aged) | |(wr_in & wq_hit & wq_aged & wq_read);
-      assign aged_hit_wr[gb] = |(wr_in & wq_hit & wq_aged & ~wq_read);
-      assign work[gb] = |rd_in | |wr_in;
-
-      // two and three hits: clear the lowest set bit and test what is left
-      assign hits = {wr_in, rd_in} & all_hit;
-      assign hits_after_one = hits & (hits - 1'b1);
-      assign hits_after_two = hits_after_one & (hits_after_one - 1'b1);
-      assign hits_two[gb] = |hits_after_one;
-      assign hits_three[gb] = |hits_after_two;
+  always @* begin
+    hit_rd = {BANKS{1'b0}};
+    hit_wr = {BANKS{1'b0}};
+    miss_rd = {BANKS{1'b0}};
+    miss_wr = {BANKS{1'b0}};
+    aged_miss_rd = {BANKS{1'b0}};
+    aged_miss_wr = {BANKS{1'b0}};
+    aged_hit = {BANKS{1'b0}};
+    for (e = 0; e < RQ_DEPTH; e = e + 1) begin
+      hit_rd = hit_rd | (rd_map[e] & {BANKS{class_hit_rd[e]}});
+      miss_rd = miss_rd | (rd_map[e] & {BANKS{class_miss_rd[e]}});
+      aged_miss_rd = aged_miss_rd | (rd_map[e] & {BANKS{class_aged_miss_rd[e]}});
+      aged_hit = aged_hit | (rd_map[e] & {BANKS{class_aged_hit[e]}});
     end
-  endgenerate
+    for (e = 0; e < WQ_DEPTH; e = e + 1) begin
+      hit_rd = hit_rd | (wr_map[e] & {BANKS{class_hit_rd[RQ_DEPTH+e]}});
+      miss_rd = miss_rd | (wr_map[e] & {BANKS{class_miss_rd[RQ_DEPTH+e]}});
+      aged_miss_rd = aged_miss_rd | (wr_map[e] & {BANKS{class_aged_miss_rd[RQ_DEPTH+e]}});
+      aged_hit = aged_hit | (wr_map[e] & {BANKS{class_aged_hit[RQ_DEPTH+e]}});
+      hit_wr = hit_wr | (wr_map[e] & {BANKS{class_hit_wr[e]}});
+      miss_wr = miss_wr | (wr_map[e] & {BANKS{class_miss_wr[e]}});
+      aged_miss_wr = aged_miss_wr | (wr_map[e] & {BANKS{class_aged_miss_wr[e]}});
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -153,11 +164,7 @@ module lh_sched_row #(
       miss_wr_reg <= {BANKS{1'b0}};
       aged_miss_rd_reg <= {BANKS{1'b0}};
       aged_miss_wr_reg <= {BANKS{1'b0}};
-      aged_hit_rd_reg <= {BANKS{1'b0}};
-      aged_hit_wr_reg <= {BANKS{1'b0}};
-      work_reg <= {BANKS{1'b0}};
-      hits_two_reg <= {BANKS{1'b0}};
-      hits_three_reg <= {BANKS{1'b0}};
+      aged_hit_reg <= {BANKS{1'b0}};
     end else begin
       hit_rd_reg <= hit_rd;
       hit_wr_reg <= hit_wr;
@@ -165,13 +172,12 @@ module lh_sched_row #(
       miss_wr_reg <= miss_wr;
       aged_miss_rd_reg <= aged_miss_rd;
       aged_miss_wr_reg <= aged_miss_wr;
-      aged_hit_rd_reg <= aged_hit_rd;
-      aged_hit_wr_reg <= aged_hit_wr;
-      work_reg <= work;
-      hits_two_reg <= hits_two;
-      hits_three_reg <= hits_three;
+      aged_hit_reg <= aged_hit;
     end
   end
+
+  // every queued entry is a hit or a miss of one of the two kinds
+  wire [BANKS-1:0] work_reg = hit_rd_reg | hit_wr_reg | miss_rd_reg | miss_wr_reg;
 
   // refresh targets
   reg [BANKS-1:0] ref_block;
@@ -224,7 +230,7 @@ module lh_sched_row #(
       // still has hits of either mode. An aged miss waits only for aged hits of either mode, so
       // that two aged rows of one bank cannot close each other across a mode change.
       conflict_close[b] = ~hit_rd_reg[b] & ~hit_wr_reg[b] & (write_mode ? miss_wr_reg[b] : miss_rd_reg[b]) |
-          ~aged_hit_rd_reg[b] & ~aged_hit_wr_reg[b] & (write_mode ? aged_miss_wr_reg[b] : aged_miss_rd_reg[b]);
+          ~aged_hit_reg[b] & (write_mode ? aged_miss_wr_reg[b] : aged_miss_rd_reg[b]);
 
       // the idle timer also runs while the other mode holds the bus, so it leaves a row alone
       // while hits to it are queued, unless a miss of the current mode waits behind hits of the
@@ -279,6 +285,49 @@ module lh_sched_row #(
         if (row_pre && row_to_bank[b] && conflict_close_reg[b] && predictor_reg[b] != 2'd0) begin
           predictor_reg[b] <= predictor_reg[b] - 2'd1;
         end
+      end
+    end
+  end
+
+  // queued hits per bank, counted from the issue register. An ACT loads the hits that its row
+  // gives, a close clears the count, and between them inserts add and CAS commands that remove
+  // an entry subtract. The count includes the entry of the CAS in cmd1 until the next cycle.
+  // A write dropped after an uncorrectable merge read is not subtracted, which keeps the bank's
+  // count high until its next close.
+  reg [COUNT_W-1:0] hit_count_reg[0:BANKS-1];
+  reg [COUNT_W-1:0] hit_count_next[0:BANKS-1];
+  reg [BANKS-1:0] hit_two;
+  reg [BANKS-1:0] hit_three;
+  reg [BANKS-1:0] count_clear;
+  reg [COUNT_W-1:0] act_hits;
+  reg [COUNT_W-1:0] insert_hits;
+
+  always @* begin
+    act_hits = {{(COUNT_W - `LH_RQ_IDX_W - 1) {1'b0}}, rq_act_hits} +
+        {{(COUNT_W - `LH_WQ_IDX_W - 1) {1'b0}}, wq_act_hits};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      r = b / `LH_BANKS;
+      hit_two[b] = (hit_count_reg[b] >= 2);
+      hit_three[b] = (hit_count_reg[b] >= 3);
+      count_clear[b] = (row_pre & row_to_bank[b]) | (row_preab & row_rank == r[0]) | (col_ap & col_to_bank[b]);
+      insert_hits = {{(COUNT_W - 1) {1'b0}}, rq_insert & rq_insert_hit & (rq_insert_bank == b[BANK_IDX_W-1:0])} +
+          {{(COUNT_W - 1) {1'b0}}, wq_insert & wq_insert_hit & (wq_insert_bank == b[BANK_IDX_W-1:0])};
+      if (count_clear[b]) begin
+        hit_count_next[b] = {COUNT_W{1'b0}};
+      end else if (row_act && row_to_bank[b]) begin
+        hit_count_next[b] = act_hits + insert_hits;
+      end else begin
+        hit_count_next[b] = hit_count_reg[b] + insert_hits - {{(COUNT_W - 1) {1'b0}}, col_take & col_to_bank[b]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (!rst_n) begin
+        hit_count_reg[b] <= {COUNT_W{1'b0}};
+      end else begin
+        hit_count_reg[b] <= hit_count_next[b];
       end
     end
   end
@@ -430,6 +479,6 @@ module lh_sched_row #(
   assign rank_closing = rank_closing_reg;
   assign act_allowed = act_ok & ~ref_block & {BANKS{run}};
   assign bank_work = work_reg;
-  assign keep_open = (hits_two_reg & ~(col_to_bank & {BANKS{col_cas}})) | hits_three_reg;
+  assign keep_open = (hit_two & ~(col_to_bank & {BANKS{col_take}})) | hit_three;
 
 endmodule

@@ -43,6 +43,8 @@ module lh_sched_rq #(
     output wire [DEPTH-1:0]             entry_aged,
     output wire [DEPTH*BANK_IDX_W-1:0]  entry_bank,
     output wire [1:0]                   rank_waiting,
+    output wire                         insert_row_hit,
+    output reg  [IDX_W:0]               act_row_hits,
     output wire                         eligible_any,
     output wire                         aged_any
 );
@@ -235,6 +237,19 @@ module lh_sched_rq #(
       .older(older)
   );
 
+  // entries that the ACT in the issue register makes row hits
+  reg [DEPTH-1:0] act_bank;
+  reg [DEPTH-1:0] act_row;
+
+  always @* begin
+    act_row_hits = {(IDX_W + 1) {1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      act_bank[i] = row_act & (row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]);
+      act_row[i] = row_row == addr_reg[i][`LH_A_ROW+:`LH_ROW_W];
+      act_row_hits = act_row_hits + {{IDX_W{1'b0}}, valid_reg[i] & act_bank[i] & act_row[i]};
+    end
+  end
+
   // entry update
   wire [DEPTH-1:0] take_onehot = cas_take ? cas_winner : {DEPTH{1'b0}};
   wire [DEPTH-1:0] insert_onehot = insert ? ({{(DEPTH - 1) {1'b0}}, 1'b1} << free_idx) : {DEPTH{1'b0}};
@@ -278,8 +293,8 @@ module lh_sched_rq #(
           end
 
           // row hit follows the issued row commands
-          if (row_act && row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]) begin
-            hit_reg[i] <= row_row == addr_reg[i][`LH_A_ROW+:`LH_ROW_W];
+          if (act_bank[i]) begin
+            hit_reg[i] <= act_row[i];
           end else if ((row_pre && row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]) ||
                        (row_preab && row_rank == addr_reg[i][`LH_A_RANK]) ||
                        (col_ap && col_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W])) begin
@@ -356,6 +371,7 @@ module lh_sched_rq #(
   end
 
   assign rank_waiting = rank_hits;
+  assign insert_row_hit = insert_hit;
   assign eligible_any = |(valid_reg & ~wdep_reg & ~rdep_reg);
   assign aged_any = |(valid_reg & aged_reg & ~wdep_reg & ~rdep_reg);
 

@@ -56,6 +56,8 @@ module lh_sched_wq #(
     output wire [DEPTH*BANK_IDX_W-1:0]         entry_bank,
     output wire [DEPTH-1:0]                    entry_read,
     output wire [1:0]                          rank_waiting,
+    output wire                                insert_row_hit,
+    output reg  [IDX_W:0]                      act_row_hits,
     output wire                                eligible_any,
     output wire                                urgent_any,
     output wire                                aged_any,
@@ -376,6 +378,19 @@ module lh_sched_wq #(
     end
   end
 
+  // entries that the ACT in the issue register makes row hits
+  reg [DEPTH-1:0] act_bank;
+  reg [DEPTH-1:0] act_row;
+
+  always @* begin
+    act_row_hits = {(IDX_W + 1) {1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      act_bank[i] = row_act & (row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]);
+      act_row[i] = row_row == addr_reg[i][`LH_A_ROW+:`LH_ROW_W];
+      act_row_hits = act_row_hits + {{IDX_W{1'b0}}, live[i] & act_bank[i] & act_row[i]};
+    end
+  end
+
   // entry update
   wire [DEPTH-1:0] insert_onehot = insert ? ({{(DEPTH - 1) {1'b0}}, 1'b1} << free_idx) : {DEPTH{1'b0}};
   wire [DEPTH-1:0] wr_take_onehot = wr_take ? wr_winner : {DEPTH{1'b0}};
@@ -434,8 +449,8 @@ module lh_sched_wq #(
             drop_reg[i] <= 1'b0;
           end
 
-          if (row_act && row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]) begin
-            hit_reg[i] <= row_row == addr_reg[i][`LH_A_ROW+:`LH_ROW_W];
+          if (act_bank[i]) begin
+            hit_reg[i] <= act_row[i];
           end else if ((row_pre && row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]) ||
                        (row_preab && row_rank == addr_reg[i][`LH_A_RANK]) ||
                        (col_ap && col_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W])) begin
@@ -672,6 +687,7 @@ module lh_sched_wq #(
   end
 
   assign rank_waiting = rank_hits;
+  assign insert_row_hit = insert_hit;
   assign eligible_any = |(live & ~wdep_reg & data_ready);
   assign urgent_any = |(live & ~wdep_reg & data_ready & urgent_reg);
   assign aged_any = |(live & aged_reg & ~wdep_reg & data_ready);
