@@ -283,7 +283,6 @@ module lh_sched #(
       .insert_port(wr_insert_port),
       .insert_scrub(scrub_wr_insert),
       .insert_req(wq_insert_req),
-      .scrub_addr(scrub_wr_addr),
       .scrub_match(scrub_wr_queued),
       .scrub_data(scrub_wr_data),
       .rd_insert(rq_insert),

@@ -13,7 +13,6 @@ module lh_sched_wq #(
     input  wire [1:0]                          insert_port,
     input  wire                                insert_scrub,
     input  wire [`LH_WQ_W-1:0]                 insert_req,
-    input  wire [`LH_A_W-1:0]                  scrub_addr,
     output wire                                scrub_match,
     input  wire [`LH_LINE_W-1:0]               scrub_data,
     input  wire                                rd_insert,
@@ -200,16 +199,9 @@ module lh_sched_wq #(
     insert_hit = insert_hit & insert_open;
   end
 
-  // a scrub write-back finds a port write to its line still queued
-  reg [DEPTH-1:0] scrub_line;
-
-  always @* begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      scrub_line[i] = valid_reg[i] & (addr_reg[i] == scrub_addr);
-    end
-  end
-
-  assign scrub_match = |scrub_line;
+  // a scrub write-back is offered only in a cycle without a port write, and then it is the
+  // insertion address, so the write matches tell whether a port write to its line is queued
+  assign scrub_match = |wr_match;
 
   // the write taken in the same cycle is ordered before the read
   wire rd_bypass = insert & (insert_addr == rd_insert_addr);
@@ -369,12 +361,9 @@ module lh_sched_wq #(
 
   always @* begin
     urgent_chain = {DEPTH{1'b0}};
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      for (j = 0; j < DEPTH; j = j + 1) begin
-        if (valid_reg[j] && urgent_reg[j] && wdep_reg[j] && wdep_idx_reg[j] == i[IDX_W-1:0]) begin
-          urgent_chain[i] = 1'b1;
-        end
-      end
+    for (j = 0; j < DEPTH; j = j + 1) begin
+      urgent_chain = urgent_chain |
+          ({{(DEPTH - 1) {1'b0}}, valid_reg[j] & urgent_reg[j] & wdep_reg[j]} << wdep_idx_reg[j]);
     end
   end
 
