@@ -200,8 +200,6 @@ m022   lh_sched   control  KILLED      ``subch_random``, merge line ownership
 m023   lh_sched   data     KILLED      ``subch_random``, merge line ownership
                                        check of ``lh_sched_chk``
 m024   lh_sched   data     KILLED      ``subch_random``, cycle watchdog
-m025   lh_sched   control  KILLED      ``subch_random``, CAS without its row
-                                       open in ``lh_sched_chk``
 m026   lh_sched   control  SURVIVED    equivalent under an assumption (sby
                                        miter), not waived
 m027   lh_rh      data     KILLED      ``lh_rh_random``, event outputs against
