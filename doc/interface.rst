@@ -857,10 +857,15 @@ demand ACTs to that bank whose counting is not yet complete plus one, so that
 every trigger finds room. Nothing is ever dropped.
 
 The row slot takes, in order: a refresh at its postponement bound, the PREs
-of banks whose queue holds an entry, mitigation ACTs (banks in round-robin
-order), precharges and activates for demand entries, and refresh pull-in. A
-refresh at its bound blocks mitigation ACTs to its target banks as it blocks
-demand ACTs.
+of banks whose queue holds an entry, mitigation ACTs, precharges and
+activates for demand entries, and refresh pull-in. A refresh at its bound
+blocks mitigation ACTs to its target banks as it blocks demand ACTs.
+
+Mitigation ACTs are taken in request order. A bank joins the back of the
+order when its empty queue takes an entry, and again with each of its
+mitigation ACTs. Two banks that join in one cycle are ordered by bank index.
+The mitigation ACT of a cycle goes to the bank that is first in the order
+among those whose head entry has a victim left and whose ACT timing is met.
 
 Bounds
 ~~~~~~
@@ -901,6 +906,21 @@ time adds T_RFC1 + T_RP + T_RAS + T_WR + 8 to R, and each REFSB of the bank's
 index adds T_RFCSB + T_RP + T_RAS + T_WR + 8. A bank with mitigation work is
 precharged as soon as ``T_RAS`` allows and ahead of mitigation ACTs, so the
 bound needs no extra term for small ``T_RAS``.
+
+The bound is argued from the request order, not proved. Take one victim ACT
+of a bank X. Its bank's own timing is met no later than T_RC + T_RAS + T_RP
+after the ACT before it, with the PRE in between. Every bank ahead of X in the
+request order takes at most one mitigation ACT before X does, because that ACT
+moves it behind X, so at most N_MIT - 1 banks go first. A bank behind X, and a
+demand ACT, take the row slot only in a cycle in which X is not ready. Once
+X's own timing is met, ``T_RRD_S`` and ``T_FAW`` hold back every bank of its
+rank alike, so only ``T_RRD_L`` after an ACT to X's bank group lets another
+bank pass X, and such a pass holds X back for at most ``T_RRD_S`` more. Each
+bank ahead of X thus costs X its ACT slot, the PRE of its bank, ``T_RRD_L``
+and ``T_RRD_S``, and the four-activate window adds ``T_FAW``, which gives the
+victim term of B_MIT. With round-robin order this did not follow, because a
+bank that ``T_RRD_L`` or ``T_FAW`` held back at its turn could be passed by
+every other bank again.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
