@@ -245,6 +245,79 @@ expired is closed unless hits of the current mode are queued, or hits of the
 other mode are queued and no miss of the current mode waits for the bank. The
 open-page policy never closes on the idle timer.
 
+The closing logic reads a registered per-bank view of both queues. The bank
+of every entry is decoded once into a one-hot vector, and each view bit is the
+OR over the entries of that bank of one entry class. Seven classes are kept:
+read hits, read misses, aged read misses, write hits, write misses, aged
+write misses and aged hits of either kind, where a partial write that waits
+for its merge read counts as a read. Queued work of a bank is the OR of the
+first four.
+
+After a CAS the bank is kept open when another hit to its row is queued. The
+row picker keeps a count of queued hits per bank, driven by the issue
+register and the insertions instead of by counting the entries of every bank.
+
+=====================================  ==========================================
+event                                  count of the bank
+=====================================  ==========================================
+PRE, PREAB of its rank, RDA or WRA     zero
+ACT                                    entries whose row it opens, plus an
+                                       insertion of that cycle that hits
+insertion of a row hit                 one more for each queue
+RD, RDA, WR or WRA that removed its    one less, a cycle after the pick
+entry (not a merge read)
+=====================================  ==========================================
+
+The count therefore still includes the entry of the CAS in ``cmd1``, and the
+bank is kept open when the count is two or more, or three or more while
+``cmd1`` holds a CAS that removed an entry of the bank. A write dropped
+after an uncorrectable merge read is not subtracted, so the count of its bank
+stays one high until the bank closes, which only keeps the page open longer.
+
+Mitigation ACTs come from ``lh_mit`` in its request order. Among the banks
+with mitigation work, the PRE goes to the lowest bank index with ``pre_ok``.
+
+Queue compare arrays
+~~~~~~~~~~~~~~~~~~~~
+
+Every compare array of the queues serves a rule in every cycle in which it
+can change an entry. Line compares are made only against the request being
+inserted, and their results are held as registered dependency bits and
+indices.
+
+==========================  ===================  =================================
+array                       size                 needed for
+==========================  ===================  =================================
+read insertion against      64 line compares     rule 6 (older read of the line,
+the read queue                                   its index, class inheritance)
+read insertion against      32 line compares     rule 2 (read waits for the
+the write queue                                  youngest write to its line)
+write insertion against     32 line compares     rules 3 and 7 (write order, and
+the write queue                                  a scrub write-back, which is
+                                                 offered only in a cycle without
+                                                 a port write)
+youngest match              64 x 64, 2 x 32 x    indices of rules 2, 3 and 6
+                            32 AND-OR
+row hit update              96 bank and row      registered row-hit bits for the
+                            compares with        single-cycle pick
+                            ``cmd0``, 96 bank
+                            compares with
+                            ``cmd1``
+dependency release          64 x 2 and 32 x 2    rules 2 and 3 (release by CAS or
+                            index compares,      drop), rule 6
+                            64 x 1
+urgency chain               32 index decoders    rule 2 (urgency of older writes
+                                                 of the line)
+age counters                96 of 16 bits        age cap
+==========================  ===================  =================================
+
+The read queue has an age matrix of 64 entries and the write queue one of 32.
+Only the pairs of distinct entries with the lower index first are stored
+(2,016 and 496 flops), and the other half is read as their complement. Every
+user of the matrix masks it with valid entries, so the bits of invalid
+entries are never read. Cell counts of each unit are in the synthesis table
+below.
+
 ECC and reliability
 -------------------
 
