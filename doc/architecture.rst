@@ -938,9 +938,12 @@ not empty or when its free entries are fewer than its demand ACTs in the
 record plus one. A bank whose queue is not empty also masks demand column
 commands and asks the closing logic to close it.
 
-Every cycle ``lh_mit`` offers at most one ACT, for the first bank after the
-last one served, in round-robin order, whose head has a victim left and whose
-``act_allowed`` is set. A bank is not offered in the cycle in which a widening
+Every cycle ``lh_mit`` offers at most one ACT, for the bank that is first in
+request order among those whose head has a victim left and whose
+``act_allowed`` is set. A bank joins the back of the request order when its
+empty queue takes an entry and again when its mitigation ACT reaches the issue
+register. The order is kept as one flop per pair of banks (2,016 for 64
+banks), with banks that join together ordered by index. A bank is not offered in the cycle in which a widening
 trigger of its own arrives, because the widening moves the low end at the end
 of that cycle and the offer would name the old row. The offer is made from
 the queue flops and the registered readiness. The row picker takes it after a

@@ -94,8 +94,6 @@ module lh_mit #(
   wire [NEXT_W-1:0] trig_high = (trig_high_sum > row_limit) ? row_limit : trig_high_sum;
   wire [NEXT_W-1:0] new_low = (trig_low == trig_row_wide) ? trig_row_wide + 1'b1 : trig_low;
 
-  // round-robin pointer over the banks
-  reg [BANK_IDX_W-1:0] last_reg;
   reg [1:0] offer_port_reg;
 
   wire [BANKS-1:0] head_ready;
@@ -104,6 +102,7 @@ module lh_mit #(
   wire [BANKS*COUNT_W-1:0] queue_count;
   wire [BANKS-1:0] busy;
   wire [BANKS-1:0] hold;
+  wire [BANKS-1:0] bank_push;
 
   genvar gb;
   generate
@@ -211,18 +210,52 @@ module lh_mit #(
       assign head_port[gb*2+:2] = port_reg[0];
       assign queue_count[gb*COUNT_W+:COUNT_W] = count_reg;
       assign busy[gb] = |queue_count[gb*COUNT_W+:COUNT_W];
+      assign bank_push[gb] = push;
 
       // every trigger in flight must find room
       assign hold[gb] = has_head | ({1'b0, count_reg} + {1'b0, pending} >= {1'b0, DEPTH_COUNT});
     end
   endgenerate
 
-  // offer: the next ready bank after the last one served
+  // request order: a bank joins the back when its queue fills from empty and again with each
+  // of its mitigation ACTs. Pair (i, j), i < j, is set when bank j is ahead of bank i, and two
+  // banks that join together are ordered by index.
+  wire [BANKS-1:0] enqueue = mit_now | (bank_push & ~busy);
+  wire [BANKS*BANKS-1:0] ahead;
+
+  genvar gi;
+  genvar gj;
+  generate
+    for (gi = 0; gi < BANKS; gi = gi + 1) begin : g_order
+      assign ahead[gi*BANKS+gi] = 1'b0;
+      for (gj = gi + 1; gj < BANKS; gj = gj + 1) begin : g_pair
+        reg pair_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            pair_reg <= 1'b0;
+          end else if (enqueue[gj]) begin
+            pair_reg <= 1'b0;
+          end else if (enqueue[gi]) begin
+            pair_reg <= 1'b1;
+          end
+        end
+
+        assign ahead[gi*BANKS+gj] = pair_reg;
+        assign ahead[gj*BANKS+gi] = ~pair_reg;
+      end
+    end
+  endgenerate
+
+  // offer: the ready bank that is first in request order
   wire [BANKS-1:0] ready = head_ready & act_allowed;
-  wire [BANKS-1:0] above_last = ({BANKS{1'b1}} << last_reg) << 1;
-  wire [BANKS-1:0] ready_above = ready & above_last;
-  wire [BANKS-1:0] pick_set = (|ready_above) ? ready_above : ready;
-  wire [BANKS-1:0] pick = pick_set & ~(pick_set - 1'b1);
+  reg [BANKS-1:0] pick;
+
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      pick[b] = ready[b] & ~|(ready & ahead[b*BANKS+:BANKS]);
+    end
+  end
 
   reg [BANK_IDX_W-1:0] pick_bank;
   reg [ROW_W-1:0] pick_row;
@@ -255,13 +288,9 @@ module lh_mit #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_reg <= {BANK_IDX_W{1'b1}};
       offer_port_reg <= 2'd0;
     end else begin
       offer_port_reg <= mit_port;
-      if (row_act && cmd0_mit) begin
-        last_reg <= row_bank;
-      end
     end
   end
 
