@@ -918,9 +918,11 @@ rank alike, so only ``T_RRD_L`` after an ACT to X's bank group lets another
 bank pass X, and such a pass holds X back for at most ``T_RRD_S`` more. Each
 bank ahead of X thus costs X its ACT slot, the PRE of its bank, ``T_RRD_L``
 and ``T_RRD_S``, and the four-activate window adds ``T_FAW``, which gives the
-victim term of B_MIT. With round-robin order this did not follow, because a
-bank that ``T_RRD_L`` or ``T_FAW`` held back at its turn could be passed by
-every other bank again.
+victim term of B_MIT. The PRE of a bank that passed X can take the row slot
+once X is ready, and the argument does not charge it separately, which is one
+reason why it is not a proof. With round-robin order the bound did not follow
+at all, because a bank that ``T_RRD_L`` or ``T_FAW`` held back at its turn
+could be passed by every other bank again.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
