@@ -1269,11 +1269,14 @@ lh_sched   279,348  32,644.3  13     per-bank views of the row picker
                                      five pickers (26,517 cells)
 =========  =======  ========  =====  ============================================
 
-In the per-bank view of the row picker each of the 64 banks compares the bank
-of all 96 queue entries and finds two and three hits with two 96-bit
-subtractions. The tracker, timers and mitigation queues above are replicated
-in the same way, once per sub-bank or bank, so their cost grows with the bank
-count of the build.
+The lh_sched figure was measured when each of the 64 banks of the row picker
+compared the bank of all 96 queue entries and found two and three hits with
+two 96-bit subtractions, and before the half age matrices, the urgency-chain
+decoders and the shared scrub compare. The lh_mit figure was measured with
+the round-robin offer, before the request order. Neither unit has been
+synthesized since. The tracker, timers and mitigation queues above are
+replicated once per sub-bank or bank, so their cost grows with the bank count
+of the build.
 
 
 Units not yet built
