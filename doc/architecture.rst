@@ -296,6 +296,79 @@ expired is closed unless hits of the current mode are queued, or hits of the
 other mode are queued and no miss of the current mode waits for the bank. The
 open-page policy never closes on the idle timer.
 
+The closing logic reads a registered per-bank view of both queues. The bank
+of every entry is decoded once into a one-hot vector, and each view bit is the
+OR over the entries of that bank of one entry class. Seven classes are kept:
+read hits, read misses, aged read misses, write hits, write misses, aged
+write misses and aged hits of either kind, where a partial write that waits
+for its merge read counts as a read. Queued work of a bank is the OR of the
+first four.
+
+After a CAS the bank is kept open when another hit to its row is queued. The
+row picker keeps a count of queued hits per bank, driven by the issue
+register and the insertions instead of by counting the entries of every bank.
+
+=====================================  ==========================================
+event                                  count of the bank
+=====================================  ==========================================
+PRE, PREAB of its rank, RDA or WRA     zero
+ACT                                    entries whose row it opens, plus an
+                                       insertion of that cycle that hits
+insertion of a row hit                 one more for each queue
+RD, RDA, WR or WRA that removed its    one less, a cycle after the pick
+entry (not a merge read)
+=====================================  ==========================================
+
+The count therefore still includes the entry of the CAS in ``cmd1``, and the
+bank is kept open when the count is two or more, or three or more while
+``cmd1`` holds a CAS that removed an entry of the bank. A write dropped
+after an uncorrectable merge read is not subtracted, so the count of its bank
+stays one high until the bank closes, which only keeps the page open longer.
+
+Mitigation ACTs come from ``lh_mit`` in its request order. Among the banks
+with mitigation work, the PRE goes to the lowest bank index with ``pre_ok``.
+
+Queue compare arrays
+~~~~~~~~~~~~~~~~~~~~
+
+Every compare array of the queues serves a rule in every cycle in which it
+can change an entry. Line compares are made only against the request being
+inserted, and their results are held as registered dependency bits and
+indices.
+
+==========================  ===================  =================================
+array                       size                 needed for
+==========================  ===================  =================================
+read insertion against      64 line compares     rule 6 (older read of the line,
+the read queue                                   its index, class inheritance)
+read insertion against      32 line compares     rule 2 (read waits for the
+the write queue                                  youngest write to its line)
+write insertion against     32 line compares     rules 3 and 7 (write order, and
+the write queue                                  a scrub write-back, which is
+                                                 offered only in a cycle without
+                                                 a port write)
+youngest match              64 x 64, 2 x 32 x    indices of rules 2, 3 and 6
+                            32 AND-OR
+row hit update              96 bank and row      registered row-hit bits for the
+                            compares with        single-cycle pick
+                            ``cmd0``, 96 bank
+                            compares with
+                            ``cmd1``
+dependency release          64 x 2 and 32 x 2    rules 2 and 3 (release by CAS or
+                            index compares,      drop), rule 6
+                            64 x 1
+urgency chain               32 index decoders    rule 2 (urgency of older writes
+                                                 of the line)
+age counters                96 of 16 bits        age cap
+==========================  ===================  =================================
+
+The read queue has an age matrix of 64 entries and the write queue one of 32.
+Only the pairs of distinct entries with the lower index first are stored
+(2,016 and 496 flops), and the other half is read as their complement. Every
+user of the matrix masks it with valid entries, so the bits of invalid
+entries are never read. Cell counts of each unit are in the synthesis table
+below.
+
 ECC and reliability
 -------------------
 
@@ -916,9 +989,12 @@ not empty or when its free entries are fewer than its demand ACTs in the
 record plus one. A bank whose queue is not empty also masks demand column
 commands and asks the closing logic to close it.
 
-Every cycle ``lh_mit`` offers at most one ACT, for the first bank after the
-last one served, in round-robin order, whose head has a victim left and whose
-``act_allowed`` is set. A bank is not offered in the cycle in which a widening
+Every cycle ``lh_mit`` offers at most one ACT, for the bank that is first in
+request order among those whose head has a victim left and whose
+``act_allowed`` is set. A bank joins the back of the request order when its
+empty queue takes an entry and again when its mitigation ACT reaches the issue
+register. The order is kept as one flop per pair of banks (2,016 for 64
+banks), with banks that join together ordered by index. A bank is not offered in the cycle in which a widening
 trigger of its own arrives, because the widening moves the low end at the end
 of that cycle and the offer would name the old row. The offer is made from
 the queue flops and the registered readiness. The row picker takes it after a
@@ -1249,11 +1325,14 @@ lh_sched   279,348  32,644.3  13     per-bank views of the row picker
                                      five pickers (26,517 cells)
 =========  =======  ========  =====  ============================================
 
-In the per-bank view of the row picker each of the 64 banks compares the bank
-of all 96 queue entries and finds two and three hits with two 96-bit
-subtractions. The tracker, timers and mitigation queues above are replicated
-in the same way, once per sub-bank or bank, so their cost grows with the bank
-count of the build.
+The lh_sched figure was measured when each of the 64 banks of the row picker
+compared the bank of all 96 queue entries and found two and three hits with
+two 96-bit subtractions, and before the half age matrices, the urgency-chain
+decoders and the shared scrub compare. The lh_mit figure was measured with
+the round-robin offer, before the request order. Neither unit has been
+synthesized since. The tracker, timers and mitigation queues above are
+replicated once per sub-bank or bank, so their cost grows with the bank count
+of the build.
 
 
 Units not yet built

@@ -13,7 +13,6 @@ module lh_sched_wq #(
     input  wire [1:0]                          insert_port,
     input  wire                                insert_scrub,
     input  wire [`LH_WQ_W-1:0]                 insert_req,
-    input  wire [`LH_A_W-1:0]                  scrub_addr,
     output wire                                scrub_match,
     input  wire [`LH_LINE_W-1:0]               scrub_data,
     input  wire                                rd_insert,
@@ -56,6 +55,8 @@ module lh_sched_wq #(
     output wire [DEPTH*BANK_IDX_W-1:0]         entry_bank,
     output wire [DEPTH-1:0]                    entry_read,
     output wire [1:0]                          rank_waiting,
+    output wire                                insert_row_hit,
+    output reg  [IDX_W:0]                      act_row_hits,
     output wire                                eligible_any,
     output wire                                urgent_any,
     output wire                                aged_any,
@@ -198,16 +199,9 @@ module lh_sched_wq #(
     insert_hit = insert_hit & insert_open;
   end
 
-  // a scrub write-back finds a port write to its line still queued
-  reg [DEPTH-1:0] scrub_line;
-
-  always @* begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      scrub_line[i] = valid_reg[i] & (addr_reg[i] == scrub_addr);
-    end
-  end
-
-  assign scrub_match = |scrub_line;
+  // a scrub write-back is offered only in a cycle without a port write, and then it is the
+  // insertion address, so the write matches tell whether a port write to its line is queued
+  assign scrub_match = |wr_match;
 
   // the write taken in the same cycle is ordered before the read
   wire rd_bypass = insert & (insert_addr == rd_insert_addr);
@@ -367,12 +361,22 @@ module lh_sched_wq #(
 
   always @* begin
     urgent_chain = {DEPTH{1'b0}};
+    for (j = 0; j < DEPTH; j = j + 1) begin
+      urgent_chain = urgent_chain |
+          ({{(DEPTH - 1) {1'b0}}, valid_reg[j] & urgent_reg[j] & wdep_reg[j]} << wdep_idx_reg[j]);
+    end
+  end
+
+  // entries that the ACT in the issue register makes row hits
+  reg [DEPTH-1:0] act_bank;
+  reg [DEPTH-1:0] act_row;
+
+  always @* begin
+    act_row_hits = {(IDX_W + 1) {1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      for (j = 0; j < DEPTH; j = j + 1) begin
-        if (valid_reg[j] && urgent_reg[j] && wdep_reg[j] && wdep_idx_reg[j] == i[IDX_W-1:0]) begin
-          urgent_chain[i] = 1'b1;
-        end
-      end
+      act_bank[i] = row_act & (row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]);
+      act_row[i] = row_row == addr_reg[i][`LH_A_ROW+:`LH_ROW_W];
+      act_row_hits = act_row_hits + {{IDX_W{1'b0}}, live[i] & act_bank[i] & act_row[i]};
     end
   end
 
@@ -434,8 +438,8 @@ module lh_sched_wq #(
             drop_reg[i] <= 1'b0;
           end
 
-          if (row_act && row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]) begin
-            hit_reg[i] <= row_row == addr_reg[i][`LH_A_ROW+:`LH_ROW_W];
+          if (act_bank[i]) begin
+            hit_reg[i] <= act_row[i];
           end else if ((row_pre && row_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W]) ||
                        (row_preab && row_rank == addr_reg[i][`LH_A_RANK]) ||
                        (col_ap && col_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W])) begin
@@ -672,6 +676,7 @@ module lh_sched_wq #(
   end
 
   assign rank_waiting = rank_hits;
+  assign insert_row_hit = insert_hit;
   assign eligible_any = |(live & ~wdep_reg & data_ready);
   assign urgent_any = |(live & ~wdep_reg & data_ready & urgent_reg);
   assign aged_any = |(live & aged_reg & ~wdep_reg & data_ready);
