@@ -18,7 +18,7 @@ $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 
 # the tracker and chipkill modes are included into the testbench module
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
-	dv/tb/tb_lh_top_ecc.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
+	dv/tb/tb_lh_top_wait.sv dv/tb/tb_lh_top_ecc.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
 
 # vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
 define vtest_shared
@@ -37,8 +37,8 @@ $(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top
 
 # tracker and mitigation, full build only
 TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_back rh_thresholds \
-	rh_refresh_bound rh_radius2 rh_benign rh_benign_bw rh_escape rh_fail_closed rh_cfg_parity rh_word_parity \
-	rh_meter rh_telemetry
+	rh_refresh_bound rh_radius2 rh_benign rh_benign_bw rh_benign_bw_seq rh_escape rh_fail_closed rh_cfg_parity \
+	rh_word_parity rh_meter rh_telemetry
 
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 

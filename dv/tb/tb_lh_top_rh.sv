@@ -1,3 +1,5 @@
+`include "tb_lh_top_wait.sv"
+
   // tracker registers
   localparam int REG_RH_CFG = 'h140;
   localparam int REG_RH_THRESH = 'h144;
@@ -729,51 +731,91 @@
     end
   endtask
 
-  // port 0 reads random lines alone, then beside a many-sided attack from port 1
-  task automatic benign_reads(int port);
+  // benign port: random lines, or 16-line bursts that walk through its own region
+  task automatic benign_reads(int port, bit sequential = 1'b0);
     int n;
     n = 0;
     while (background_on) begin
-      while (agents[port].read_queue.size() < 16) begin
-        queue_demand(port, make_burst(1'b0, n % 8, ({$urandom, $urandom} % capacity_lines()) * 64, 1, 6,
-                                      `LH_BURST_INCR, 0));
+      while (agents[port].read_queue.size() < (sequential ? 8 : 16)) begin
+        if (sequential)
+          queue_demand(port, make_burst(1'b0, n % 8, (longint'(port) << 24) + longint'(n % 16384) * 1024, 16, 6,
+                                        `LH_BURST_INCR, 0));
+        else
+          queue_demand(port, make_burst(1'b0, n % 8, ({$urandom, $urandom} % capacity_lines()) * 64, 1, 6,
+                                        `LH_BURST_INCR, 0));
         n++;
       end
       @(negedge clk);
     end
   endtask
 
-  task automatic run_rh_benign_bandwidth(real target);
+  // recommended metering for a port that attacks: a budget of mitigation ACTs per interval, and
+  // the line interval of a throttled port
+  localparam int BENIGN_METER_IVL = 4096;
+  localparam int BENIGN_METER_BUDGET = 16;
+  localparam int BENIGN_THROTTLE_INTERVAL = 16;
+
+  task automatic rh_metering(int interval, int budget, int throttle_interval);
+    apb_set(REG_METER_IVL, interval);
+    apb_set(REG_METER_BUDGET, budget);
+    apb_set(`LH_REG_APPLY, APPLY_TRACKER);
+    apb_set(`LH_REG_THROTTLE, throttle_interval);
+  endtask
+
+  // port 0 reads alone, then beside a many-sided attack from port 1 with metering off and under
+  // the recommended budget. Both attacked spans are held to the target.
+  task automatic run_rh_benign_bandwidth(bit sequential, real target);
+    string name;
+    string titles[3] = '{"alone", "attacked", "metered"};
     longint window;
-    longint bytes[2];
-    real percent;
+    longint bytes[3];
+    real percent[3];
+    int meter_interval;
+    int budget;
+    int throttle_interval;
+    name = sequential ? "rh_benign_bw_seq" : "rh_benign_bw";
+    if (!$value$plusargs("meter_ivl=%d", meter_interval)) meter_interval = BENIGN_METER_IVL;
+    if (!$value$plusargs("meter_budget=%d", budget)) budget = BENIGN_METER_BUDGET;
+    if (!$value$plusargs("throttle_interval=%d", throttle_interval)) throttle_interval = BENIGN_THROTTLE_INTERVAL;
     rh_configure(1, 32, 16, 16384, 8);
     rh_watch = 1'b1;
     watch_bank = row_key(0, 0, 1, 0, 0);
     wait_boundaries(3, 200000);
     window = 2 * rh_window * T_REFI2_RESET;
     many_sided(1, 6000, 28, 2);
-    for (int attacked = 0; attacked < 2; attacked++) begin
+    for (int span = 0; span < 3; span++) begin
       longint start;
+      if (span == 2) rh_metering(meter_interval, budget, throttle_interval);
       background_on = 1'b1;
       fork
-        benign_reads(0);
+        benign_reads(0, sequential);
       join_none
-      if (attacked) start_attack(1);
+      if (span > 0) start_attack(1);
       repeat (2000) @(negedge clk);
       start = agents[0].read_bytes;
+      wait_start();
       repeat (window) @(negedge clk);
-      bytes[attacked] = agents[0].read_bytes - start;
-      if (attacked) stop_attack(1, 20000);
+      wait_stop(titles[span]);
+      bytes[span] = agents[0].read_bytes - start;
+      if (span > 0) stop_attack(1, 20000);
       stop_background(50000);
     end
-    percent = 100.0 * real'(bytes[1]) / real'(bytes[0]);
-    rh_report("rh_benign_bw");
-    $display("benign port: %0d bytes alone and %0d beside the attack in %0d cycles", bytes[0], bytes[1], window);
-    $display("BANDWIDTH %s %0.1f%% target %0.1f%%", test_name("rh_benign_bw"), percent, target);
-    if (percent < target) begin
-      errors++;
-      $display("ERROR benign port keeps %0.1f%% of its bandwidth, target %0.1f%%", percent, target);
+    rh_metering('h10000, 0, 16);
+    rh_report(name);
+    wait_report(test_name(name));
+    $display("benign port: %0d bytes alone, %0d beside the attack and %0d beside the metered attack in %0d cycles",
+             bytes[0], bytes[1], bytes[2], window);
+    $display("metering: METER_IVL %0d, METER_BUDGET %0d, THROTTLE.INTERVAL %0d", meter_interval, budget,
+             throttle_interval);
+    for (int span = 1; span < 3; span++) begin
+      percent[span] = 100.0 * real'(bytes[span]) / real'(bytes[0]);
+      $display("BANDWIDTH %s%s %0.1f%% target %0.1f%%", test_name(name), span == 2 ? " metered" : "",
+               percent[span], target);
+      if (percent[span] < target) begin
+        errors++;
+        $display("ERROR benign port keeps %0.1f%% of its bandwidth%s, target %0.1f%%", percent[span],
+                 span == 2 ? " under metering" : "", target);
+      end
     end
     if (rh_to_heavy == 0) begin
       errors++;
