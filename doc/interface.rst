@@ -375,7 +375,14 @@ and an entry that waits in a subchannel queue for ``AGE_CAP`` cycles is issued
 ahead of every younger entry.
 
 Each port may hold at most ``PORT_CAP.RD`` entries of a subchannel's read queue
-and ``PORT_CAP.WR`` entries of its write queue. A port with its bit set in
+and ``PORT_CAP.WR`` entries of its write queue. A port may also hold at most
+four read queue entries of any one bank. A read line request to a bank of which
+its port already holds four waits at the head of its VOQ until one of them has
+issued, and the port's later reads to that subchannel wait behind it. Without
+this limit a port that streams misses to one bank fills its whole share of the
+queue with them, they all pass ``AGE_CAP`` and issue ahead of every younger
+entry, and another port's read of that bank waits for about one row cycle per
+queued miss. A port with its bit set in
 ``THROTTLE.FORCE`` admits at most one line request, read or write, per
 ``THROTTLE.INTERVAL`` cycles (an interval of 0 acts as 1), counted where the port splits bursts into line
 requests.
