@@ -180,6 +180,18 @@ A VOQ head that has waited ``INS_AGE_CAP`` cycles wins whatever its class. A
 port with ``PORT_CAP`` entries of a queue gets no more until one leaves. The
 write insertion of a cycle is ordered before its read insertion.
 
+A read VOQ head is also held while its port has four entries of the head's
+bank in the read queue. ``lh_sched_ins`` keeps a 3-bit count per port and bank
+(256 counts in the full build, 32 in the reduced), raised by the port's read
+insertion and lowered by its read CAS pick, so the check is a lookup of the
+head's bank and needs no compare across the queue. Scrub reads are not counted.
+Four entries keep a bank busy with row misses and cover the turnaround from a
+CAS to the next insertion for row hits. A port's miss to one bank then waits
+for at most three older misses of its own, about 48 cycles at ``T_RC`` of 16
+cycles (more while mitigation ACTs share the bank), which is well under the
+reset ``AGE_CAP`` of 256. Another port's read to the bank waits behind at most
+four of them instead of a queue share of aged entries.
+
 Ordering rules
 ~~~~~~~~~~~~~~
 

@@ -97,6 +97,9 @@ module lh_sched #(
   wire [`LH_WQ_IDX_W:0] wq_count;
   wire rd_wdep_valid;
   wire [`LH_WQ_IDX_W-1:0] rd_wdep_idx;
+  wire port_rd_take;
+  wire [1:0] port_rd_take_port;
+  wire [BANK_IDX_W-1:0] port_rd_take_bank;
 
   lh_sched_ins u_ins (
       .clk(clk),
@@ -114,6 +117,9 @@ module lh_sched #(
       .rd_port_count(rq_port_count),
       .wr_port_count(wq_port_count),
       .rq_full(rq_full),
+      .rd_take(port_rd_take),
+      .rd_take_port(port_rd_take_port),
+      .rd_take_bank(port_rd_take_bank),
       .wq_full(wq_full),
       .rd_insert(rd_insert),
       .rd_insert_port(rd_insert_port),
@@ -245,6 +251,11 @@ module lh_sched #(
       .eligible_any(rq_eligible_any),
       .aged_any(rq_aged_any)
   );
+
+  // port reads leaving the queue, for the insertion stage's bank counts
+  assign port_rd_take = rq_take & ~rq_cas_scrub;
+  assign port_rd_take_port = rq_cas_port;
+  assign port_rd_take_bank = rq_cas_addr[`LH_A_BANK+:BANK_IDX_W];
 
   wire wr_cas_found;
   wire [`LH_A_W-1:0] wr_cas_addr;

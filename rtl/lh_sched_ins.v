@@ -1,6 +1,9 @@
 `include "lh_defs.vh"
 
-module lh_sched_ins (
+module lh_sched_ins #(
+    parameter BANKS = `LH_RANKS * `LH_BANKS,
+    parameter BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         run,
@@ -16,6 +19,9 @@ module lh_sched_ins (
     input  wire [`LH_PORTS*7-1:0]       rd_port_count,
     input  wire [`LH_PORTS*6-1:0]       wr_port_count,
     input  wire                         rq_full,
+    input  wire                         rd_take,
+    input  wire [1:0]                   rd_take_port,
+    input  wire [BANK_IDX_W-1:0]        rd_take_bank,
     input  wire                         wq_full,
     output reg                          rd_insert,
     output reg  [1:0]                   rd_insert_port,
@@ -31,14 +37,48 @@ module lh_sched_ins (
   wire [`LH_PORTS-1:0]   wr_blocked;
   wire [`LH_PORTS-1:0]   rd_grant;
   wire [`LH_PORTS-1:0]   wr_grant;
+  wire [`LH_PORTS-1:0]   rd_bank_full;
 
   genvar p;
   generate
     for (p = 0; p < `LH_PORTS; p = p + 1) begin : g_port
       assign rd_class[p*2+:2] = rd_voq_req[p*`LH_RQ_W+`LH_RQ_CLASS+:2];
       assign wr_class[p*2+:2] = wr_voq_req[p*`LH_WQ_W+`LH_WQ_CLASS+:2];
-      assign rd_blocked[p] = ~run | rq_full | (rd_port_count[p*7+:7] >= cfg_port_cap_rd);
+      assign rd_blocked[p] = ~run | rq_full | (rd_port_count[p*7+:7] >= cfg_port_cap_rd) | rd_bank_full[p];
       assign wr_blocked[p] = ~run | wq_full | (wr_port_count[p*6+:6] >= cfg_port_cap_wr);
+    end
+  endgenerate
+
+  // read entries per port and bank
+  // a port may hold only BANK_CAP reads of one bank, so a stream of misses to one bank cannot
+  // fill the queue with entries that all pass the age cap and hold up other ports' reads there
+  localparam [2:0] BANK_CAP = 3'd4;
+
+  reg [2:0] bank_count_reg [0:`LH_PORTS*BANKS-1];
+
+  wire [BANK_IDX_W-1:0] rd_insert_bank = rd_insert_req[`LH_RQ_ADDR+`LH_A_BANK+:BANK_IDX_W];
+
+  integer c;
+
+  always @(posedge clk) begin
+    for (c = 0; c < `LH_PORTS * BANKS; c = c + 1) begin
+      if (!rst_n) begin
+        bank_count_reg[c] <= 3'd0;
+      end else if (rd_insert && {rd_insert_port, rd_insert_bank} == c[BANK_IDX_W+1:0] &&
+                   !(rd_take && {rd_take_port, rd_take_bank} == c[BANK_IDX_W+1:0])) begin
+        bank_count_reg[c] <= bank_count_reg[c] + 3'd1;
+      end else if (rd_take && {rd_take_port, rd_take_bank} == c[BANK_IDX_W+1:0] &&
+                   !(rd_insert && {rd_insert_port, rd_insert_bank} == c[BANK_IDX_W+1:0])) begin
+        bank_count_reg[c] <= bank_count_reg[c] - 3'd1;
+      end
+    end
+  end
+
+  generate
+    for (p = 0; p < `LH_PORTS; p = p + 1) begin : g_bank_cap
+      wire [1:0] port_index = p;
+      wire [BANK_IDX_W-1:0] head_bank = rd_voq_req[p*`LH_RQ_W+`LH_RQ_ADDR+`LH_A_BANK+:BANK_IDX_W];
+      assign rd_bank_full[p] = bank_count_reg[{port_index, head_bank}] >= BANK_CAP;
     end
   endgenerate
 
