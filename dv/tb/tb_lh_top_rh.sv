@@ -749,8 +749,8 @@
     end
   endtask
 
-  // recommended metering for a port that attacks: a budget of mitigation ACTs per interval, and
-  // the line interval of a throttled port
+  // metering of the metered span: a budget of mitigation ACTs per interval, and the line
+  // interval of a throttled port
   localparam int BENIGN_METER_IVL = 4096;
   localparam int BENIGN_METER_BUDGET = 16;
   localparam int BENIGN_THROTTLE_INTERVAL = 16;
@@ -763,7 +763,7 @@
   endtask
 
   // port 0 reads alone, then beside a many-sided attack from port 1 with metering off and under
-  // the recommended budget. Both attacked spans are held to the target.
+  // a budget. Both attacked spans are held to the target.
   task automatic run_rh_benign_bandwidth(bit sequential, real target);
     string name;
     string titles[3] = '{"alone", "attacked", "metered"};
