@@ -838,11 +838,14 @@ R + RADIUS other than R that lie inside the bank (0 to 2^ROWS - 1), by an ACT
 of each victim followed by a PRE of the bank. Victims are served in ascending
 row order.
 
-Each bank has a mitigation queue of four entries. An entry holds a victim
-range (low and high row), the aggressor row R that is skipped while it lies in
-the range, and the port charged. A trigger raised by a demand ACT
+Each bank has a mitigation queue of four entries. An entry holds the aggressor
+row R and the port charged. The entry in service, the head of the queue, also
+holds a victim range (low and high row), in which R is skipped while it lies in
+the range. The range is formed from R with the active RADIUS and ROWS when the
+entry becomes the head, so a tracker apply that changes RADIUS while an entry
+waits applies to that entry. A trigger raised by a demand ACT
 takes a new entry at the tail of its bank's queue. A trigger raised by a
-mitigation ACT (of the entry in service, the head of the queue) takes no entry.
+mitigation ACT (of the head entry) takes no entry.
 It widens the head entry's range to include the new row's victims, and clears
 the skip when the new range includes R. Mitigation ACTs therefore never need
 room and are never stalled. The head entry retires when its range is exhausted,
