@@ -847,7 +847,7 @@ waits applies to that entry. A trigger raised by a demand ACT
 takes a new entry at the tail of its bank's queue. A trigger raised by a
 mitigation ACT (of the head entry) takes no entry.
 It widens the head entry's range to include the new row's victims, and clears
-the skip when the new range includes R. Mitigation ACTs therefore never need
+the skip when R lies within RADIUS of the new row. Mitigation ACTs therefore never need
 room and are never stalled. The head entry retires when its range is exhausted,
 its bank is precharged and no ACT of its own is still being counted.
 
