@@ -838,10 +838,15 @@ Mitigation (lh_mit)
 -------------------
 
 Each bank has a queue of four entries in flops, with the head in entry 0 and
-later entries shifting down when it retires. An entry holds the next victim
-row (the low end of its range), the high end, the aggressor row, the skip flag
-and the port to charge. A new entry starts at the lowest victim, stepping over
-the aggressor when it is row 0. Each mitigation ACT of the head moves its low
+later entries shifting down when it retires. An entry holds the aggressor row
+and the port to charge. The head alone has a victim range: the next victim
+row (the low end of its range), the high end and the skip flag. The range is
+formed from the aggressor row when the entry becomes the head, that is, at a
+push into an empty queue or at the retirement of the entry ahead of it, from
+the trigger's row or from entry 1. It starts at the lowest victim, stepping
+over the aggressor when it is row 0. One range calculation per bank (a
+subtraction, an addition and their clips) replaces the stored ranges of the
+three entries behind the head. Each mitigation ACT of the head moves its low
 end to the next row, stepping over the aggressor while the skip flag is set.
 A widening trigger lowers the low end and raises the high end to cover the
 new row's victims, and clears the skip flag when they include the aggressor.
@@ -867,7 +872,7 @@ commands and asks the closing logic to close it.
 
 Every cycle ``lh_mit`` offers at most one ACT, for the first bank after the
 last one served, in round-robin order, whose head has a victim left and whose
-``act_allowed`` is set. A bank is not offered in the cycle in which a widening
+``act_allowed`` is set. After reset the order starts at bank 0. A bank is not offered in the cycle in which a widening
 trigger of its own arrives, because the widening moves the low end at the end
 of that cycle and the offer would name the old row. The offer is made from
 the queue flops and the registered readiness. The row picker takes it after a

@@ -85,14 +85,31 @@ module lh_mit #(
 
   wire [BANKS-1:0] mit_in_flight = mit_now | mit_stage1_reg | mit_stage2_reg;
 
-  // victim range of a trigger, clipped to the bank
+  // victim range of a row, clipped to the bank
   wire [NEXT_W-1:0] row_limit = ~({NEXT_W{1'b1}} << cfg_row_bits);
-  wire [NEXT_W-1:0] trig_row_wide = {1'b0, trig_row};
   wire [NEXT_W-1:0] radius_wide = {{(NEXT_W - 2) {1'b0}}, cfg_radius};
-  wire [NEXT_W-1:0] trig_low = (trig_row_wide >= radius_wide) ? trig_row_wide - radius_wide : {NEXT_W{1'b0}};
-  wire [NEXT_W-1:0] trig_high_sum = trig_row_wide + radius_wide;
-  wire [NEXT_W-1:0] trig_high = (trig_high_sum > row_limit) ? row_limit : trig_high_sum;
-  wire [NEXT_W-1:0] new_low = (trig_low == trig_row_wide) ? trig_row_wide + 1'b1 : trig_low;
+
+  function [NEXT_W-1:0] range_low;
+    input [ROW_W-1:0] row;
+    input [NEXT_W-1:0] radius;
+    begin
+      range_low = ({1'b0, row} >= radius) ? {1'b0, row} - radius : {NEXT_W{1'b0}};
+    end
+  endfunction
+
+  function [ROW_W-1:0] range_high;
+    input [ROW_W-1:0] row;
+    input [NEXT_W-1:0] radius;
+    input [NEXT_W-1:0] limit;
+    reg [NEXT_W-1:0] sum;
+    begin
+      sum = {1'b0, row} + radius;
+      range_high = (sum > limit) ? limit[ROW_W-1:0] : sum[ROW_W-1:0];
+    end
+  endfunction
+
+  wire [NEXT_W-1:0] trig_low = range_low(trig_row, radius_wide);
+  wire [ROW_W-1:0] trig_high = range_high(trig_row, radius_wide, row_limit);
 
   // round-robin pointer over the banks
   reg [BANK_IDX_W-1:0] last_reg;
@@ -111,11 +128,12 @@ module lh_mit #(
       localparam [BANK_IDX_W-1:0] BANK_INDEX = gb;
 
       // entry 0 is the head, later entries shift down when it retires
+      // only the head has a victim range, formed when the entry becomes the head
       reg [COUNT_W-1:0] count_reg;
-      reg [NEXT_W-1:0] low_reg[0:DEPTH-1];
-      reg [ROW_W-1:0] high_reg[0:DEPTH-1];
+      reg [NEXT_W-1:0] low_reg;
+      reg [ROW_W-1:0] high_reg;
+      reg skip_reg;
       reg [ROW_W-1:0] aggressor_reg[0:DEPTH-1];
-      reg [DEPTH-1:0] skip_reg;
       reg [1:0] port_reg[0:DEPTH-1];
 
       wire trig_here = trig_valid & (trig_bank == BANK_INDEX);
@@ -123,13 +141,20 @@ module lh_mit #(
       wire widen = trig_here & trig_widen;
       wire serve = mit_now[gb];
       wire has_head = (count_reg != {COUNT_W{1'b0}});
-      wire exhausted = low_reg[0] > {1'b0, high_reg[0]};
+      wire exhausted = low_reg > {1'b0, high_reg};
       wire retire = has_head & exhausted & ~bank_open[gb] & ~mit_in_flight[gb] & ~widen;
       wire [COUNT_W-1:0] count_after_retire = count_reg - {{(COUNT_W - 1) {1'b0}}, retire};
 
       // demand ACTs still on their way to the queue
       wire [2:0] pending = {2'b00, demand_now[gb]} + {2'b00, demand_stage1_reg[gb]} +
           {2'b00, demand_stage2_reg[gb]} + {2'b00, demand_stage3_reg[gb]};
+
+      // new head: entry 1 when the head retires behind others, else a push into an empty queue
+      wire second_waits = (count_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1});
+      wire form = retire ? (second_waits | push) : (push & ~has_head);
+      wire [ROW_W-1:0] form_row = second_waits ? aggressor_reg[1] : trig_row;
+      wire [NEXT_W-1:0] form_low = range_low(form_row, radius_wide);
+      wire [ROW_W-1:0] form_high = range_high(form_row, radius_wide, row_limit);
 
       // head after this cycle's mitigation ACT, then widened by a trigger of its own ACTs
       reg [NEXT_W-1:0] served_low;
@@ -139,27 +164,37 @@ module lh_mit #(
       wire [NEXT_W-1:0] aggressor_wide = {1'b0, aggressor_reg[0]};
 
       always @* begin
-        served_low = low_reg[0];
+        served_low = low_reg;
         if (serve) begin
-          served_low = low_reg[0] + 1'b1;
-          if (skip_reg[0] && (served_low == aggressor_wide)) begin
-            served_low = low_reg[0] + {{(NEXT_W - 2) {1'b0}}, 2'd2};
+          served_low = low_reg + 1'b1;
+          if (skip_reg && (served_low == aggressor_wide)) begin
+            served_low = low_reg + {{(NEXT_W - 2) {1'b0}}, 2'd2};
           end
         end
 
         head_low = served_low;
-        head_high = high_reg[0];
-        head_skip = skip_reg[0];
+        head_high = high_reg;
+        head_skip = skip_reg;
         if (widen) begin
           if (trig_low < served_low) begin
             head_low = trig_low;
           end
-          if (trig_high > {1'b0, high_reg[0]}) begin
-            head_high = trig_high[ROW_W-1:0];
+          if (trig_high > high_reg) begin
+            head_high = trig_high;
           end
-          if ((aggressor_wide >= trig_low) && (aggressor_wide <= trig_high)) begin
+          if ((aggressor_wide >= trig_low) && (aggressor_reg[0] <= trig_high)) begin
             head_skip = 1'b0;
           end
+        end
+
+        // a new head starts at its lowest victim, stepping over its aggressor at row 0
+        if (form) begin
+          head_low = form_low;
+          if (form_low == {1'b0, form_row}) begin
+            head_low = form_low + 1'b1;
+          end
+          head_high = form_high;
+          head_skip = 1'b1;
         end
       end
 
@@ -168,37 +203,30 @@ module lh_mit #(
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg <= {COUNT_W{1'b0}};
-          skip_reg <= {DEPTH{1'b0}};
+          low_reg <= {NEXT_W{1'b0}};
+          high_reg <= {ROW_W{1'b0}};
+          skip_reg <= 1'b0;
           for (e = 0; e < DEPTH; e = e + 1) begin
-            low_reg[e] <= {NEXT_W{1'b0}};
-            high_reg[e] <= {ROW_W{1'b0}};
             aggressor_reg[e] <= {ROW_W{1'b0}};
             port_reg[e] <= 2'd0;
           end
         end else begin
           count_reg <= count_after_retire + {{(COUNT_W - 1) {1'b0}}, push};
+          low_reg <= head_low;
+          high_reg <= head_high;
+          skip_reg <= head_skip;
 
           if (retire) begin
             for (e = 0; e < DEPTH - 1; e = e + 1) begin
-              low_reg[e] <= low_reg[e+1];
-              high_reg[e] <= high_reg[e+1];
               aggressor_reg[e] <= aggressor_reg[e+1];
-              skip_reg[e] <= skip_reg[e+1];
               port_reg[e] <= port_reg[e+1];
             end
-          end else begin
-            low_reg[0] <= head_low;
-            high_reg[0] <= head_high;
-            skip_reg[0] <= head_skip;
           end
 
           // new entry at the tail
           for (e = 0; e < DEPTH; e = e + 1) begin
             if (push && (count_after_retire == e[COUNT_W-1:0])) begin
-              low_reg[e] <= new_low;
-              high_reg[e] <= trig_high[ROW_W-1:0];
               aggressor_reg[e] <= trig_row;
-              skip_reg[e] <= 1'b1;
               port_reg[e] <= trig_port;
             end
           end
@@ -207,7 +235,7 @@ module lh_mit #(
 
       // a widening moves the low end at the end of its cycle, so the head is not offered in it
       assign head_ready[gb] = has_head & ~exhausted & ~widen;
-      assign head_row[gb*ROW_W+:ROW_W] = low_reg[0][ROW_W-1:0];
+      assign head_row[gb*ROW_W+:ROW_W] = low_reg[ROW_W-1:0];
       assign head_port[gb*2+:2] = port_reg[0];
       assign queue_count[gb*COUNT_W+:COUNT_W] = count_reg;
       assign busy[gb] = |queue_count[gb*COUNT_W+:COUNT_W];
