@@ -12,6 +12,7 @@ room: depth 10
 serve: mode prove
 serve: depth 16
 served: mode prove
+served: depth 16
 gap: mode prove
 gap: depth 16
 bound: mode prove
@@ -22,7 +23,7 @@ cover: depth 40
 [engines]
 room: smtbmc yices
 serve: smtbmc yices
-served: abc pdr
+served: smtbmc yices
 gap: smtbmc yices
 bound: smtbmc yices
 cover: smtbmc yices

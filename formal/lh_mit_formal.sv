@@ -164,6 +164,20 @@ module lh_mit_formal (
     assume (!trig_sample || (trig_valid && !mit_hist[2]));
   end
 
+  function [15:0] victims_of;
+    input [3:0] row;
+    input [1:0] reach;
+    integer r;
+    begin
+      victims_of = 16'd0;
+      for (r = 0; r < 16; r = r + 1) begin
+        if ((r != row) && (r + reach >= row) && (r <= row + reach)) begin
+          victims_of[r] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   lh_mit #(
       .RANKS(1),
       .BANKS(BANKS),
@@ -223,17 +237,7 @@ module lh_mit_formal (
       end
 
       // victims of the trigger's row, clipped to the bank, owed by a new entry or added to the head
-      reg [15:0] owed_new;
-      integer r;
-
-      always @* begin
-        owed_new = 16'd0;
-        for (r = 0; r < 16; r = r + 1) begin
-          if ((r != row_hist[2]) && (r + radius >= row_hist[2]) && (r <= row_hist[2] + radius)) begin
-            owed_new[r] = 1'b1;
-          end
-        end
-      end
+      wire [15:0] owed_new = victims_of(row_hist[2], radius);
 
       reg [9:0] age_reg[0:DEPTH-1];
       reg [5:0] victims_reg[0:DEPTH-1];
@@ -301,7 +305,7 @@ module lh_mit_formal (
 
 `ifdef SERVE
       // a mitigation ACT activates the low end of its bank's head entry
-      wire [4:0] serve_low = u_mit.g_bank[gb].low_reg[0];
+      wire [4:0] serve_low = u_mit.g_bank[gb].low_reg;
 
       a_serve_low :
       assert property (@(posedge clk) !rst_n || !mit_act || {1'b0, row_row} == serve_low);
@@ -311,6 +315,30 @@ module lh_mit_formal (
       // a retired entry has activated every victim of its trigger
       a_victims_served :
       assert property (@(posedge clk) !rst_n || !retire || owed_head == 16'd0);
+
+      // invariants for the induction: the head owes only rows of its range other than a skipped
+      // aggressor, a waiting entry owes exactly its trigger's victims, and a mitigation ACT in
+      // the issue register names the head's low end
+      wire [4:0] range_low = u_mit.g_bank[gb].low_reg;
+      wire [3:0] range_high = u_mit.g_bank[gb].high_reg;
+      wire range_skip = u_mit.g_bank[gb].skip_reg;
+      wire [3:0] head_aggressor = u_mit.g_bank[gb].aggressor_reg[0];
+
+      for (genvar r = 0; r < 16; r = r + 1) begin : g_owed
+        a_owed_in_range :
+        assert property (@(posedge clk) !rst_n || (count == 3'd0) || !owed_head[r] ||
+                         ((range_low <= r) && (r <= range_high) && !(range_skip && (head_aggressor == r))));
+      end
+
+      for (genvar q = 1; q < DEPTH; q = q + 1) begin : g_waiting
+        wire [3:0] aggressor = u_mit.g_bank[gb].aggressor_reg[q];
+
+        a_waiting_owed :
+        assert property (@(posedge clk) !rst_n || (q >= count) || owed_reg[q] == victims_of(aggressor, radius));
+      end
+
+      a_serve_head :
+      assert property (@(posedge clk) !rst_n || !mit_act || ((count != 3'd0) && ({1'b0, row_row} == range_low)));
 `endif
 
 `ifdef GAP
@@ -332,14 +360,6 @@ module lh_mit_formal (
       a_retire_gap :
       assert property (@(posedge clk) !rst_n || (count == 3'd0) || head_ready || since_reg < GAP_RETIRE);
 
-      // an entry behind the head still has its first victim left
-      for (genvar q = 1; q < DEPTH; q = q + 1) begin : g_waiting
-        wire [4:0] low = u_mit.g_bank[gb].low_reg[q];
-        wire [3:0] high = u_mit.g_bank[gb].high_reg[q];
-
-        a_waiting_ready :
-        assert property (@(posedge clk) !rst_n || (q >= count) || low <= {1'b0, high});
-      end
 `endif
 
 `ifdef BOUND
@@ -365,12 +385,17 @@ module lh_mit_formal (
       c_retire_queued :
       cover property (@(posedge clk) rst_n && retire && (count >= 3'd2));
 
-      // a widening that lowers the head's range in the cycle in which its bank's offer is taken
-      wire [4:0] head_low = u_mit.g_bank[gb].low_reg[0];
+      // a widening that lowers the head's low end, and the bank's offer of the lowered row in the next cycle
+      wire [4:0] head_low = u_mit.g_bank[gb].low_reg;
+      reg lowered_reg;
 
-      c_widen_at_offer :
-      cover property (@(posedge clk) rst_n && widen && mit_valid && (mit_cmd[`LH_C_BANK] == gb) &&
-                      (u_mit.trig_low < head_low));
+      always @(posedge clk) begin
+        lowered_reg <= rst_n && widen && (u_mit.trig_low < head_low);
+      end
+
+      c_widen_then_offer :
+      cover property (@(posedge clk) rst_n && lowered_reg && mit_valid && (mit_cmd[`LH_C_BANK] == gb) &&
+                      ({1'b0, mit_cmd[`LH_C_ROW+:ROW_W]} == head_low));
 
       c_retire_late :
       cover property (@(posedge clk) rst_n && retire && victims_head >= 6'd6);
