@@ -210,9 +210,11 @@ m028   lh_rh      data     KILLED      ``lh_rh_random``, trigger against the C
                                        model
 m029   lh_rh      data     KILLED      ``lh_rh_random``, outputs in reset
 m030   lh_rh      data     SURVIVED    equivalent (eqy), waived
-m031   lh_mit     data     not run     top-level tracker tests fail without it
-m032   lh_mit     control  not run     top-level tracker tests fail without it
-m033   lh_mit     data     not run     top-level tracker tests fail without it
+m031   lh_mit     data     KILLED      ``lh_mit_order``, offer of the wrong bank
+m032   lh_mit     control  KILLED      ``lh_mit_order``, first offer after a
+                                       reset not to bank 0
+m033   lh_mit     data     KILLED      ``lh_mit_order``, ``bank_hold`` against
+                                       the model
 =====  =========  =======  ==========  ==================================================
 
 m016 turns ``RANKS > 1`` into ``RANKS >= 1`` in the local parameter
@@ -254,18 +256,22 @@ word ignores the index there, so the PHY ports do not change, but the bound
 checker of ``lh_ref`` requires the index to be 0 outside same-bank mode, and
 ``subch_ref_ab`` runs in that mode.
 
-The rows of ``lh_mit`` (m031 to m033) were drawn and committed but not run.
-Their tests are the top-level tracker tests, which fail without a mutant and
-are listed in ``dv/known_issues.txt``, so every row would end ``BASEFAIL``.
+The rows of ``lh_mit`` (m031 to m033) follow their lines after the change
+that keeps a victim range for the head entry only, and none of their lines was
+lost, so no row was drawn to replace one. Their tests are now the modes of the
+unit testbench ``tb_lh_mit``, ``lh_mit_order`` first, because its rounds reach
+the first offer after reset with a choice of banks, which m032 needs. Each row
+was killed by ``lh_mit_order`` within its first 70 cycles. The three rows with
+their baselines took 24 minutes with ``MUTANT_JOBS=2`` on the shared machine at
+a load average of about 40, most of it in the four builds of the testbench.
 
 CI time
 -------
 
-CI runs the rows of lh_map, lh_csr, lh_ecc, lh_axi, lh_ref, lh_phy, lh_bank and
-lh_rh. The rows of lh_sched are all killed except m026, which is the third
-equivalent row and cannot be waived while m016 and m030 hold the two waivers,
-so lh_sched stays out of CI. The rows of lh_mit wait for the top-level tracker
-tests.
+CI runs the rows of lh_map, lh_csr, lh_ecc, lh_axi, lh_ref, lh_phy, lh_bank,
+lh_rh and lh_mit. The rows of lh_sched are all killed except m026, which is
+the third equivalent row and cannot be waived while m016 and m030 hold the two waivers,
+so lh_sched stays out of CI.
 
 The time added by lh_ref, lh_phy, lh_bank and lh_rh was measured with
 ``MUTANT_JOBS=1 scripts/mutants.sh run`` on their eleven rows, on the shared
