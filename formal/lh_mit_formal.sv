@@ -164,17 +164,16 @@ module lh_mit_formal (
     assume (!trig_sample || (trig_valid && !mit_hist[2]));
   end
 
+  // rows within reach of row, clipped to the bank, without the row itself
   function [15:0] victims_of;
     input [3:0] row;
     input [1:0] reach;
-    integer r;
+    reg [4:0] low;
+    reg [4:0] high;
     begin
-      victims_of = 16'd0;
-      for (r = 0; r < 16; r = r + 1) begin
-        if ((r != row) && (r + reach >= row) && (r <= row + reach)) begin
-          victims_of[r] = 1'b1;
-        end
-      end
+      low = ({1'b0, row} >= {3'd0, reach}) ? {1'b0, row} - {3'd0, reach} : 5'd0;
+      high = ({1'b0, row} + {3'd0, reach} > 5'd15) ? 5'd15 : {1'b0, row} + {3'd0, reach};
+      victims_of = (16'hffff << low) & (16'hffff >> (5'd15 - high)) & ~(16'h0001 << row);
     end
   endfunction
 
@@ -332,9 +331,11 @@ module lh_mit_formal (
 
       for (genvar q = 1; q < DEPTH; q = q + 1) begin : g_waiting
         wire [3:0] aggressor = u_mit.g_bank[gb].aggressor_reg[q];
+        wire [15:0] owed = owed_reg[q];
+        wire [15:0] victims = victims_of(aggressor, radius);
 
         a_waiting_owed :
-        assert property (@(posedge clk) !rst_n || (q >= count) || owed_reg[q] == victims_of(aggressor, radius));
+        assert property (@(posedge clk) !rst_n || (q >= count) || owed == victims);
       end
 
       a_serve_head :
