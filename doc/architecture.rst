@@ -1198,6 +1198,10 @@ lh_sched   279,348  32,644.3  13     per-bank views of the row picker
                                      five pickers (26,517 cells)
 =========  =======  ========  =====  ============================================
 
+The ``lh_mit`` row was measured while every queue entry held its own victim
+range. The design that keeps a range for the head entry only has not been
+synthesized yet, so its cell count is not known.
+
 In the per-bank view of the row picker each of the 64 banks compares the bank
 of all 96 queue entries and finds two and three hits with two 96-bit
 subtractions. The tracker, timers and mitigation queues above are replicated
