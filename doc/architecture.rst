@@ -974,10 +974,15 @@ Mitigation (lh_mit)
 -------------------
 
 Each bank has a queue of four entries in flops, with the head in entry 0 and
-later entries shifting down when it retires. An entry holds the next victim
-row (the low end of its range), the high end, the aggressor row, the skip flag
-and the port to charge. A new entry starts at the lowest victim, stepping over
-the aggressor when it is row 0. Each mitigation ACT of the head moves its low
+later entries shifting down when it retires. An entry holds the aggressor row
+and the port to charge. The head alone has a victim range: the next victim
+row (the low end of its range), the high end and the skip flag. The range is
+formed from the aggressor row when the entry becomes the head, that is, at a
+push into an empty queue or at the retirement of the entry ahead of it, from
+the trigger's row or from entry 1. It starts at the lowest victim, stepping
+over the aggressor when it is row 0. One range calculation per bank (a
+subtraction, an addition and their clips) replaces the stored ranges of the
+three entries behind the head. Each mitigation ACT of the head moves its low
 end to the next row, stepping over the aggressor while the skip flag is set.
 A widening trigger lowers the low end and raises the high end to cover the
 new row's victims, and clears the skip flag when they include the aggressor.
@@ -1341,10 +1346,10 @@ The lh_sched figure was measured when each of the 64 banks of the row picker
 compared the bank of all 96 queue entries and found two and three hits with
 two 96-bit subtractions, and before the half age matrices, the urgency-chain
 decoders and the shared scrub compare. The lh_mit figure was measured with
-the round-robin offer, before the request order. Neither unit has been
-synthesized since. The tracker, timers and mitigation queues above are
-replicated once per sub-bank or bank, so their cost grows with the bank count
-of the build.
+the round-robin offer and a victim range in every queue entry, before the
+request order and the range of the head entry only. The tracker, timers and
+mitigation queues above are replicated once per sub-bank or bank, so their
+cost grows with the bank count of the build.
 
 
 Units not yet built
