@@ -25,6 +25,12 @@ module lh_ddr5_model
     parameter int TRANK_NCK = 10,
     parameter int TRFC1_NCK = 756,
     parameter int TRFCSB_NCK = 333,
+    parameter int TPD_NCK = 20,
+    parameter int TXP_NCK = 20,
+    parameter int TCPDED_NCK = 13,
+    parameter int TCSL_NCK = 26,
+    parameter int TXS_NCK = 781,
+    parameter int TXS_DLL_NCK = 2048,
     parameter int TREFI_NCK = 9984,
     parameter int TREFI2_NCK = 4992,
     parameter bit REF_FGR = 1'b1,
@@ -82,6 +88,12 @@ module lh_ddr5_model
     device.set_timing(T_RANK, TRANK_NCK);
     device.set_timing(T_RFC1, TRFC1_NCK);
     device.set_timing(T_RFCSB, TRFCSB_NCK);
+    device.set_timing(T_PD, TPD_NCK);
+    device.set_timing(T_XP, TXP_NCK);
+    device.set_timing(T_CPDED, TCPDED_NCK);
+    device.set_timing(T_CSL, TCSL_NCK);
+    device.set_timing(T_XS, TXS_NCK);
+    device.set_timing(T_XS_DLL, TXS_DLL_NCK);
     device.set_refresh(REF_FGR, REF_SB_EN, REF_POSTPONE, REF_PULLIN, refi, refi2);
     init_done = 1'b0;
     rdata_valid = 1'b0;

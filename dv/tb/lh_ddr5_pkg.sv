@@ -34,6 +34,13 @@ package lh_ddr5_pkg;
     V_REFSB_ORDER,
     V_REF_MODE,
     V_WDATA,
+    V_TPD,
+    V_TCPDED,
+    V_TCSL,
+    V_TXP,
+    V_TXS,
+    V_TXS_DLL,
+    V_REF_OWED,
     V_KINDS
   } violation_e;
 
@@ -56,6 +63,12 @@ package lh_ddr5_pkg;
     T_RANK,
     T_RFC1,
     T_RFCSB,
+    T_PD,
+    T_XP,
+    T_CPDED,
+    T_CSL,
+    T_XS,
+    T_XS_DLL,
     T_KINDS
   } timing_e;
 
@@ -88,7 +101,7 @@ package lh_ddr5_pkg;
       V_POWER: return "power state";
       V_ACT_OPEN: return "ACT to open bank";
       V_CAS_CLOSED: return "CAS to closed bank";
-      V_REF_OPEN: return "refresh or SRE with bank open";
+      V_REF_OPEN: return "refresh, PDE or SRE with bank open";
       V_TRCD: return "tRCD";
       V_TRP: return "tRP";
       V_TRAS: return "tRAS";
@@ -111,6 +124,13 @@ package lh_ddr5_pkg;
       V_REFSB_ORDER: return "REFSB order";
       V_REF_MODE: return "refresh command for mode";
       V_WDATA: return "write data timing";
+      V_TPD: return "tPD";
+      V_TCPDED: return "tCPDED";
+      V_TCSL: return "tCSL";
+      V_TXP: return "tXP";
+      V_TXS: return "tXS";
+      V_TXS_DLL: return "tXS_DLL";
+      V_REF_OWED: return "SRE with a refresh owed";
       default: return "unknown";
     endcase
   endfunction
@@ -283,6 +303,10 @@ package lh_ddr5_pkg;
     longint refsb_any_at[MAX_RANKS];
     longint refsb_at[MAX_RANKS][BANKS];
     int power_state[MAX_RANKS];
+    longint pde_at[MAX_RANKS];
+    longint pdx_at[MAX_RANKS];
+    longint sre_at[MAX_RANKS];
+    longint srx_at[MAX_RANKS];
 
     // refresh accounting
     bit ref_running[MAX_RANKS];
@@ -376,6 +400,10 @@ package lh_ddr5_pkg;
         refsb_any_at[r] = NEVER;
         for (int b = 0; b < BANKS; b++) refsb_at[r][b] = NEVER;
         power_state[r] = POWER_ACTIVE;
+        pde_at[r] = NEVER;
+        pdx_at[r] = NEVER;
+        sre_at[r] = NEVER;
+        srx_at[r] = NEVER;
         ref_running[r] = 1'b0;
         ref_ends[r].delete();
       end
@@ -548,6 +576,36 @@ package lh_ddr5_pkg;
       end
     endfunction
 
+    // precharge power-down and self-refresh entry need the rank ready for a REFAB
+    function void power_entry(int op, int r, longint now);
+      string what;
+      what = (op == `LH_OP_PDE) ? "PDE" : "SRE";
+      if (!all_closed(r)) flag(V_REF_OPEN, $sformatf("%s rank %0d", what, r));
+      for (int og = 0; og < bgs; og++)
+        for (int ob = 0; ob < BANKS; ob++) need(V_TRP, T_RP, pre_at[r][og][ob], now, {"PRE to ", what});
+      need(V_TRFC1, T_RFC1, refab_at[r], now, {"REFAB to ", what});
+      need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, {"REFSB to ", what});
+    endfunction
+
+    // the exit and every command after it, each rank on its own
+    function void power_timing(int op, int r, bit column_op, longint now);
+      case (op)
+        `LH_OP_PDX: begin
+          need(V_TPD, T_PD, pde_at[r], now, "PDE to PDX");
+          need(V_TCPDED, T_CPDED, pde_at[r], now, "PDE to PDX");
+        end
+        `LH_OP_SRX: begin
+          need(V_TCSL, T_CSL, sre_at[r], now, "SRE to SRX");
+          need(V_TCPDED, T_CPDED, sre_at[r], now, "SRE to SRX");
+        end
+        default: begin
+          need(V_TXP, T_XP, pdx_at[r], now, "PDX to command");
+          need(V_TXS, T_XS, srx_at[r], now, column_op ? "SRX to column command" : "SRX to row command");
+          if (column_op) need(V_TXS_DLL, T_XS_DLL, srx_at[r], now, "SRX to column command");
+        end
+      endcase
+    endfunction
+
     function bit all_closed(int r);
       for (int g = 0; g < bgs; g++)
         for (int b = 0; b < BANKS; b++) if (open_bank[r][g][b]) return 1'b0;
@@ -625,6 +683,8 @@ package lh_ddr5_pkg;
         return;
       end
 
+      power_timing(op, r, column_op, now);
+
       case (op)
         `LH_OP_ACT: bank_activate(r, g, b, row, now);
         `LH_OP_PRE: bank_precharge(r, g, b, now);
@@ -633,24 +693,31 @@ package lh_ddr5_pkg;
         end
         `LH_OP_REFAB: refresh_all(r, now);
         `LH_OP_REFSB: refresh_same_bank(r, b, now);
-        `LH_OP_PDE: power_state[r] = POWER_DOWN;
+        `LH_OP_PDE: begin
+          power_entry(op, r, now);
+          power_state[r] = POWER_DOWN;
+          pde_at[r] = now;
+        end
         `LH_OP_PDX: begin
           if (power_state[r] != POWER_DOWN) flag(V_POWER, $sformatf("PDX rank %0d not in power-down", r));
           power_state[r] = POWER_ACTIVE;
+          pdx_at[r] = now;
         end
         `LH_OP_SRE: begin
-          if (!all_closed(r)) flag(V_REF_OPEN, $sformatf("SRE rank %0d", r));
-          for (int og = 0; og < bgs; og++)
-            for (int ob = 0; ob < BANKS; ob++) need(V_TRP, T_RP, pre_at[r][og][ob], now, "PRE to SRE");
-          need(V_TRFC1, T_RFC1, refab_at[r], now, "REFAB to SRE");
-          need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, "REFSB to SRE");
+          power_entry(op, r, now);
+          // an interval that ended more than the slack ago and has no refresh is owed
+          if (refresh_check && ref_running[r] && ref_due_late[r] > ref_done[r])
+            flag(V_REF_OWED, $sformatf("rank %0d: %0d intervals ended, %0d refreshes", r, ref_due_late[r],
+                                       ref_done[r]));
           power_state[r] = POWER_SELF_REFRESH;
           ref_running[r] = 1'b0;
+          sre_at[r] = now;
         end
         `LH_OP_SRX: begin
           if (power_state[r] != POWER_SELF_REFRESH)
             flag(V_POWER, $sformatf("SRX rank %0d not in self-refresh", r));
           power_state[r] = POWER_ACTIVE;
+          srx_at[r] = now;
           refresh_start(r, now);
         end
         default: column_command(op, r, g, b, col, now);
@@ -1082,6 +1149,12 @@ package lh_ddr5_pkg;
       timing[T_RANK] = 10;
       timing[T_RFC1] = 756;
       timing[T_RFCSB] = 333;
+      timing[T_PD] = 20;
+      timing[T_XP] = 20;
+      timing[T_CPDED] = 13;
+      timing[T_CSL] = 26;
+      timing[T_XS] = 781;
+      timing[T_XS_DLL] = 2048;
       ref_fgr = 1'b1;
       ref_sb_en = 1'b1;
       ref_postpone = 4;

@@ -24,24 +24,33 @@ module tb_lh_ddr5;
   localparam int C_RANK = 2;
   localparam int C_RFC1 = 95;
   localparam int C_RFCSB = 42;
+  localparam int C_PD = 3;
+  localparam int C_XP = 3;
+  localparam int C_CSL = 4;
+  localparam int C_XS = 98;
+  localparam int C_XS_DLL = 256;
 
   // constraint boundaries: name, violation and register value in cycles
-  localparam int BOUNDARIES = 26;
+  localparam int BOUNDARIES = 39;
   string boundary_names[BOUNDARIES] = '{
       "tRCD", "tRP", "tRP PREAB", "tRAS", "tRAS PREAB", "tRC", "tRRD_S", "tRRD_L", "tCCD_S",
       "tCCD_L RD", "tCCD_L WR", "tFAW", "WR to RD S", "WR to RD L", "RD to WR", "tRTP",
       "WR to PRE", "rank switch", "tRFC1 ACT", "tRFC1 REFAB", "tRFCsb ACT", "tRFCsb REFSB",
-      "RDA to ACT", "WRA to ACT", "PRE to REFAB", "PRE to REFSB"
+      "RDA to ACT", "WRA to ACT", "PRE to REFAB", "PRE to REFSB", "tPD", "tCPDED PDX", "tCSL",
+      "tCPDED SRX", "tXP ACT", "tXP SRE", "tXS ACT", "tXS_DLL RD", "PRE to PDE", "tRFC1 PDE",
+      "tRFCsb PDE", "PRE to SRE", "tRFC1 SRE"
   };
   int boundary_kinds[BOUNDARIES] = '{
       V_TRCD, V_TRP, V_TRP, V_TRAS, V_TRAS, V_TRC, V_TRRD_S, V_TRRD_L, V_TCCD_S, V_TCCD_L,
       V_TCCD_L, V_TFAW, V_TWTR_S, V_TWTR_L, V_TRTW, V_TRTP, V_TWR, V_TRANK, V_TRFC1, V_TRFC1,
-      V_TRFCSB, V_TRFCSB, V_TRP, V_TRP, V_TRP, V_TRP
+      V_TRFCSB, V_TRFCSB, V_TRP, V_TRP, V_TRP, V_TRP, V_TPD, V_TCPDED, V_TCSL, V_TCPDED, V_TXP,
+      V_TXP, V_TXS, V_TXS_DLL, V_TRP, V_TRFC1, V_TRFCSB, V_TRP, V_TRFC1
   };
   // WRA to ACT is 22 cycles in nCK, one less than T_WR + T_RP
   int boundary_gaps[BOUNDARIES] = '{
       C_RCD, C_RP, C_RP, C_RAS, C_RAS, 20, 2, C_RRD_L, 2, C_CCD_L, C_CCD_L, 5, C_WTR_S, C_WTR_L,
-      C_RTW, C_RTP, C_WR, C_RANK, C_RFC1, C_RFC1, C_RFCSB, C_RFCSB, C_RTP + C_RP, 22, C_RP, C_RP
+      C_RTW, C_RTP, C_WR, C_RANK, C_RFC1, C_RFC1, C_RFCSB, C_RFCSB, C_RTP + C_RP, 22, C_RP, C_RP,
+      C_PD, 2, C_CSL, 2, C_XP, C_XP, C_XS, C_XS_DLL, C_RP, C_RFC1, C_RFCSB, C_RP, C_RFC1
   };
 
   typedef logic [`LH_BURST_W-1:0] burst_t;
@@ -306,6 +315,69 @@ module tb_lh_ddr5;
           add(C_RAS, cmd_pre(0, 6, 0), '0);
           add(C_RAS + g, cmd_refsb(0, 0), '0);
         end
+        "tPD": begin
+          add(0, cmd_power(`LH_OP_PDE, 0), '0);
+          add(g, cmd_power(`LH_OP_PDX, 0), '0);
+        end
+        "tCPDED PDX": begin
+          timing_override[T_PD] = 8;
+          add(0, cmd_power(`LH_OP_PDE, 0), '0);
+          add(g, cmd_power(`LH_OP_PDX, 0), '0);
+        end
+        "tCSL": begin
+          add(0, cmd_power(`LH_OP_SRE, 0), '0);
+          add(g, cmd_power(`LH_OP_SRX, 0), '0);
+        end
+        "tCPDED SRX": begin
+          timing_override[T_CSL] = 8;
+          add(0, cmd_power(`LH_OP_SRE, 1), '0);
+          add(g, cmd_power(`LH_OP_SRX, 1), '0);
+        end
+        "tXP ACT": begin
+          add(0, cmd_power(`LH_OP_PDE, 0), '0);
+          add(C_PD, cmd_power(`LH_OP_PDX, 0), '0);
+          add(C_PD + g, cmd_act(0, 4, 2, 5), '0);
+        end
+        "tXP SRE": begin
+          add(0, cmd_power(`LH_OP_PDE, 1), '0);
+          add(C_PD, cmd_power(`LH_OP_PDX, 1), '0);
+          add(C_PD + g, cmd_power(`LH_OP_SRE, 1), '0);
+        end
+        "tXS ACT": begin
+          add(0, cmd_power(`LH_OP_SRE, 0), '0);
+          add(C_CSL, cmd_power(`LH_OP_SRX, 0), '0);
+          add(C_CSL + g, cmd_act(0, 0, 0, 5), '0);
+        end
+        "tXS_DLL RD": begin
+          add(0, cmd_power(`LH_OP_SRE, 0), '0);
+          add(C_CSL, cmd_power(`LH_OP_SRX, 0), '0);
+          add(C_CSL + C_XS, cmd_act(0, 1, 3, 5), '0);
+          add(C_CSL + g, '0, cmd_cas(`LH_OP_RD, 0, 1, 3, 0));
+        end
+        "PRE to PDE": begin
+          add(0, cmd_act(0, 5, 1, 5), '0);
+          add(C_RAS, cmd_pre(0, 5, 1), '0);
+          add(C_RAS + g, cmd_power(`LH_OP_PDE, 0), '0);
+        end
+        "tRFC1 PDE": begin
+          refresh(1'b0, 1'b0, 4, 4, 9984, 4992);
+          add(0, cmd_refab(1), '0);
+          add(g, cmd_power(`LH_OP_PDE, 1), '0);
+        end
+        "tRFCsb PDE": begin
+          add(0, cmd_refsb(0, 0), '0);
+          add(g, cmd_power(`LH_OP_PDE, 0), '0);
+        end
+        "PRE to SRE": begin
+          add(0, cmd_act(1, 2, 2, 5), '0);
+          add(C_RAS, cmd_pre(1, 2, 2), '0);
+          add(C_RAS + g, cmd_power(`LH_OP_SRE, 1), '0);
+        end
+        "tRFC1 SRE": begin
+          refresh(1'b0, 1'b0, 4, 4, 9984, 4992);
+          add(0, cmd_refab(0), '0);
+          add(g, cmd_power(`LH_OP_SRE, 0), '0);
+        end
         default: $fatal(1, "no program %s", name);
       endcase
     endfunction
@@ -444,7 +516,7 @@ module tb_lh_ddr5;
           add(1, cmd_power(`LH_OP_SRE, 1), '0);
           add(2, cmd_act(0, 1, 0, 5), '0);
           add(10, cmd_power(`LH_OP_SRX, 1), '0);
-          add(11, cmd_act(1, 1, 0, 5), '0);
+          add(10 + C_XS, cmd_act(1, 1, 0, 5), '0);
           expect_violations("self-refresh of the other rank", -1, 0);
         end
         22: begin
@@ -459,10 +531,12 @@ module tb_lh_ddr5;
         end
         24: begin
           add(0, cmd_act(0, 0, 0, 5), '0);
-          add(5, cmd_power(`LH_OP_PDE, 0), '0);
-          add(8, cmd_power(`LH_OP_PDX, 0), '0);
-          add(10, '0, cmd_cas(`LH_OP_RD, 0, 0, 0, 0));
-          expect_violations("active power-down", -1, 0);
+          add(C_RAS, cmd_pre(0, 0, 0), '0);
+          add(C_RAS + C_RP, cmd_power(`LH_OP_PDE, 0), '0);
+          add(C_RAS + C_RP + C_PD, cmd_power(`LH_OP_PDX, 0), '0);
+          add(C_RAS + C_RP + C_PD + C_XP, cmd_act(0, 0, 0, 6), '0);
+          add(C_RAS + C_RP + C_PD + C_XP + C_RCD, '0, cmd_cas(`LH_OP_RD, 0, 0, 0, 0));
+          expect_violations("precharge power-down", -1, 0);
         end
         25: begin
           add(0, cmd_power(`LH_OP_PDX, 0), '0);
@@ -686,6 +760,74 @@ module tb_lh_ddr5;
           oracle(2, 3, 8192, 6, 3);
           expect_violations("oracle radius 2", -1, 0);
         end
+
+        // power states
+        48: begin
+          add(0, cmd_act(0, 0, 0, 5), '0);
+          add(20, cmd_power(`LH_OP_PDE, 0), '0);
+          expect_violations("PDE with bank open", V_REF_OPEN, 1);
+        end
+        49: begin
+          refresh(1'b0, 1'b0, 4, 4, 9984, 4992);
+          add(0, cmd_power(`LH_OP_PDE, 0), '0);
+          add(5, cmd_refab(0), '0);
+          expect_violations("REFAB in power-down", V_POWER, 1);
+        end
+        50: begin
+          add(0, cmd_power(`LH_OP_PDE, 1), '0);
+          add(5, cmd_power(`LH_OP_SRE, 1), '0);
+          expect_violations("SRE in power-down", V_POWER, 1);
+        end
+        51: begin
+          add(0, cmd_power(`LH_OP_SRE, 0), '0);
+          add(10, '0, cmd_cas(`LH_OP_RD, 0, 0, 0, 0));
+          expect_violations("RD in self-refresh", V_POWER, 1);
+        end
+        52: begin
+          add(0, cmd_power(`LH_OP_PDE, 0), '0);
+          add(5, cmd_power(`LH_OP_SRX, 0), '0);
+          expect_violations("SRX in power-down", V_POWER, 1);
+        end
+        53: begin
+          refresh(1'b0, 1'b0, 4, 4, INTERVAL * 8, 4992);
+          add(2 * INTERVAL + 30, cmd_power(`LH_OP_SRE, 0), '0);
+          expect_violations("SRE with a refresh owed", V_REF_OWED, 1);
+        end
+        54: begin
+          // no refresh for five intervals in self-refresh, then one per interval from the SRX
+          refresh(1'b0, 1'b0, 4, 4, INTERVAL * 8, 4992);
+          add(100, cmd_refab(0), '0);
+          add(101, cmd_refab(1), '0);
+          add(100 + C_RFC1, cmd_power(`LH_OP_SRE, 0), '0);
+          add(101 + C_RFC1, cmd_power(`LH_OP_SRE, 1), '0);
+          add(1200, cmd_power(`LH_OP_SRX, 0), '0);
+          add(1201, cmd_power(`LH_OP_SRX, 1), '0);
+          for (int i = 0; i < 4; i++) begin
+            add(1200 + C_XS + 50 + i * INTERVAL, cmd_refab(0), '0);
+            add(1201 + C_XS + 50 + i * INTERVAL, cmd_refab(1), '0);
+          end
+          expect_violations("refresh stopped in self-refresh", -1, 0);
+        end
+        55, 56: begin
+          // four pulled in before self-refresh and four after it, and a fifth after it
+          refresh(1'b0, 1'b0, 4, 4, 9984, 4992);
+          for (int i = 0; i < 4; i++) add(i * C_RFC1, cmd_refab(0), '0);
+          add(4 * C_RFC1, cmd_power(`LH_OP_SRE, 0), '0);
+          add(4 * C_RFC1 + C_CSL, cmd_power(`LH_OP_SRX, 0), '0);
+          for (int i = 0; i < (index - 2 * BOUNDARIES == 55 ? 4 : 5); i++)
+            add(4 * C_RFC1 + C_CSL + C_XS + i * C_RFC1, cmd_refab(0), '0);
+          if (index - 2 * BOUNDARIES == 55) expect_violations("pull-in counted from the SRX", -1, 0);
+          else expect_violations("fifth pulled in after the SRX", V_REF_PULLIN, 1);
+        end
+        57: begin
+          // the oracle keeps the count of row 101 across self-refresh
+          for (int i = 0; i < 3; i++) act_pre(20 * i, (i % 2 == 0) ? 100 : 102);
+          add(60, cmd_power(`LH_OP_SRE, 0), '0);
+          add(60 + C_CSL, cmd_power(`LH_OP_SRX, 0), '0);
+          for (int i = 0; i < 3; i++) act_pre(60 + C_CSL + C_XS + 20 * i, (i % 2 == 0) ? 102 : 100);
+          oracle(1, 6, 8192, 1, 6);
+          expect_violations("oracle across self-refresh", -1, 0);
+        end
         default: return 1'b0;
       endcase
       return 1'b1;
@@ -831,6 +973,12 @@ module tb_lh_ddr5;
     dram.set_timing(T_RANK, 10);
     dram.set_timing(T_RFC1, 756);
     dram.set_timing(T_RFCSB, 333);
+    dram.set_timing(T_PD, 20);
+    dram.set_timing(T_XP, 20);
+    dram.set_timing(T_CPDED, 13);
+    dram.set_timing(T_CSL, 26);
+    dram.set_timing(T_XS, 781);
+    dram.set_timing(T_XS_DLL, 2048);
     dram.set_refresh(1'b1, 1'b1, 4, 4, 9984, 4992);
     dram.set_unwritten(UNWRITTEN_RANDOM);
     dram.set_refresh_check(1'b1);
