@@ -30,5 +30,5 @@ test-lh_ras_model: $(BUILD)/lh_ras_model/lh_ras_model_test
 # patrol scrub alone with a fast responder, a whole pass at the smallest map in the reduced build
 SCRUB_SRC := dv/tb/tb_lh_scrub.sv $(wildcard dv/chk/lh_scrub_chk.sv) $(RTLDIR)/lh_scrub.v
 
-$(eval $(call vtest,lh_scrub,tb_lh_scrub,$(SCRUB_SRC),+pass,+define+LH_REDUCED))
+$(eval $(call vtest,lh_scrub,tb_lh_scrub,$(SCRUB_SRC),+pass,+define+LH_REDUCED -CFLAGS -O2))
 $(eval $(call vtest,lh_scrub_full,tb_lh_scrub,$(SCRUB_SRC),,))

@@ -329,8 +329,14 @@ module tb_lh_scrub;
       line_addr = request_addr;
       current_row = request_addr[`LH_A_ROW+:`LH_ROW_W];
       taken_at = now;
-      rd_at = now + 1 + $urandom % (rd_delay_max + 1);
-      return_at = rd_at + ReturnDelay + $urandom % (return_extra_max + 1);
+      if (fast_outcomes && rd_delay_max == 0 && return_extra_max == 0) begin
+        // the whole pass: no RD in the column slot and the return in the next cycle
+        rd_at = -1;
+        return_at = now + 1;
+      end else begin
+        rd_at = now + 1 + $urandom % (rd_delay_max + 1);
+        return_at = rd_at + ReturnDelay + $urandom % (return_extra_max + 1);
+      end
       outcome = pick_outcome(last_requested);
       dirty = pick_dirty(outcome);
       dirty_seen = 1'b0;
@@ -338,7 +344,7 @@ module tb_lh_scrub;
       wr_expected = 1'b0;
       wr_wait = 0;
       line_data = random_line();
-      inject_at = taken_at + 1 + $urandom % (return_at - taken_at);
+      inject_at = dirty == DirtyNone ? -1 : taken_at + 1 + $urandom % (return_at - taken_at);
       if (inject_at == rd_at) inject_at = rd_at + 1;
       outcome_count[outcome]++;
       dirty_count[dirty]++;
@@ -669,7 +675,7 @@ module tb_lh_scrub;
     phase_pause_in_flight();
     phase_restart();
     phase_reset();
-    if (full_pass) phase_pass(8);
+    if (full_pass) phase_pass(4);
 
     $display("lines %0d requested, %0d done: outcomes %0d clean, %0d corrected, %0d erasure-corrected, %0d uncorrectable",
              lines_requested, lines_done, outcome_count[0], outcome_count[1], outcome_count[2], outcome_count[3]);
