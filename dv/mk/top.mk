@@ -44,7 +44,7 @@ $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_
 
 # chipkill, both builds
 TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register ecc_mark_traffic ecc_mark_auto \
-	ecc_erasure_plus ecc_counters ecc_log ecc_scrub_repair ecc_scrub_race ecc_scrub_reset
+	ecc_erasure_plus ecc_counters ecc_log ecc_scrub_repair ecc_scrub_race ecc_scrub_drop ecc_scrub_reset
 
 $(foreach m,$(TOP_ECC_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 

@@ -1369,6 +1369,7 @@ module tb_lh_top;
       "ecc_log": run_ecc_log();
       "ecc_scrub_repair": run_ecc_scrub_repair();
       "ecc_scrub_race": run_ecc_scrub_race();
+      "ecc_scrub_drop": run_ecc_scrub_drop();
       "ecc_scrub_reset": run_ecc_scrub_reset();
       "rh_fail_closed": run_rh_fail_closed();
       "rh_cfg_parity": run_rh_cfg_parity();

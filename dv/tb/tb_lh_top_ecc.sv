@@ -902,26 +902,123 @@
     ras_check("reads after the scrub");
   endtask
 
+  // column commands to the scrub lines of subchannel 0 (row 0 of bank 0, bank group 0, rank 0)
+  bit race_on;
+  int race_bank_row = -1;
+  longint race_rd_at[int];
+  longint race_wr_at[int][$];
+  bit [639:0] race_wr_data[int][$];
+  int race_due_col[$];
+  longint race_due_at[$];
+
+  always @(negedge clk)
+    if (race_on && rst_n) begin
+      logic [`LH_CMD_W-1:0] row_word;
+      logic [`LH_CMD_W-1:0] column_word;
+      bit scrub_bank;
+      int op;
+      int col;
+      row_word = phy_cmd0[0];
+      column_word = phy_cmd1[0];
+      if (row_word[3:0] == `LH_OP_ACT && row_word[`LH_C_RANK] == 0 && row_word[`LH_C_BG+:3] == 0 &&
+          row_word[`LH_C_BANK+:2] == 0)
+        race_bank_row = int'(row_word[`LH_C_ROW+:16]);
+      op = int'(column_word[3:0]);
+      col = int'(column_word[`LH_C_COL+:7]);
+      scrub_bank = column_word[`LH_C_RANK] == 0 && column_word[`LH_C_BG+:3] == 0 && column_word[`LH_C_BANK+:2] == 0 &&
+          race_bank_row == 0;
+      if (scrub_bank && (op == `LH_OP_RD || op == `LH_OP_RDA) && !race_rd_at.exists(col)) race_rd_at[col] = cycle;
+      if (scrub_bank && (op == `LH_OP_WR || op == `LH_OP_WRA)) begin
+        race_wr_at[col].push_back(cycle);
+        race_due_col.push_back(col);
+        race_due_at.push_back(cycle + 8);
+      end
+      // the burst of a WR is on wdata WL cycles later
+      while (race_due_at.size() > 0 && race_due_at[0] <= cycle) begin
+        race_wr_data[race_due_col[0]].push_back(phy_wdata[0]);
+        void'(race_due_col.pop_front());
+        void'(race_due_at.pop_front());
+      end
+    end
+
+  function automatic void race_clear();
+    race_rd_at.delete();
+    race_wr_at.delete();
+    race_wr_data.delete();
+    race_due_col.delete();
+    race_due_at.delete();
+    race_bank_row = -1;
+  endfunction
+
+  // order of the port write and the write-back of one line after its scrub read
+  // returns 0 for a write-back before the port write, 1 for a drop seen by the scrub before its
+  // return, 2 for a drop after the return (the scheduler's drop at insertion)
+  function automatic int race_outcome(int col, bit [511:0] original, bit [511:0] port_data, string what);
+    bit [639:0] port_code;
+    bit [639:0] scrub_code;
+    longint port_at;
+    longint scrub_at;
+    lh_ecc_encode(port_data, port_code);
+    lh_ecc_encode(original, scrub_code);
+    port_at = -1;
+    scrub_at = -1;
+    if (!race_rd_at.exists(col)) begin
+      errors++;
+      $display("ERROR %s: no scrub read of column %0d seen", what, col);
+      return -1;
+    end
+    foreach (race_wr_at[col][i]) begin
+      if (race_wr_at[col][i] < race_rd_at[col]) continue;
+      if (race_wr_data[col][i] == port_code) begin
+        if (port_at < 0) port_at = race_wr_at[col][i];
+      end else if (race_wr_data[col][i] == scrub_code) begin
+        if (scrub_at < 0) scrub_at = race_wr_at[col][i];
+        if (port_at >= 0) begin
+          errors++;
+          $display("ERROR %s: column %0d written back at cycle %0d after the port write at cycle %0d", what, col,
+                   race_wr_at[col][i], port_at);
+        end
+      end else begin
+        errors++;
+        $display("ERROR %s: column %0d written at cycle %0d with neither the port data nor the corrected line",
+                 what, col, race_wr_at[col][i]);
+      end
+    end
+    if (port_at < 0) begin
+      errors++;
+      $display("ERROR %s: no port write to column %0d after its scrub read", what, col);
+      return -1;
+    end
+    $display("%s: column %0d scrub RD at %0d, port WR at %0d, write-back WR at %0d", what, col, race_rd_at[col],
+             port_at, scrub_at);
+    if (scrub_at >= 0 && scrub_at < port_at) return 0;
+    // the burst is on rdata RL cycles after the RD and leaves the decoder two cycles later
+    return port_at <= race_rd_at[col] + 10 + 2 ? 1 : 2;
+  endfunction
+
   // a port write between the scrub read of a line and its write-back wins
   task automatic run_ecc_scrub_race();
     longint lines[$];
     bit [511:0] port_data[$];
+    bit [511:0] original[$];
     axi_burst burst;
     int delays[6] = '{0, 1, 2, 4, 6, 10};
-    int written_back;
+    int outcomes[3];
     bit seen;
     ras_start();
+    race_clear();
     for (int i = 0; i < 6; i++) lines.push_back(scrub_line(0, 20 + 12 * i));
     foreach (lines[i]) begin
       bit [511:0] value;
       write_line(i % 4, 1, lines[i], value);
+      original.push_back(value);
     end
     wait_quiescent(20000);
     repeat (100) @(negedge clk);
     foreach (lines[i]) store_error(lines[i], 2 + i, -1);
     ras_source = SOURCE_SCRUB;
+    race_on = 1'b1;
     scrub_on(1);
-    written_back = 0;
     foreach (lines[i]) begin
       axi_burst write;
       wait_scrub_read(lines[i], 0, 20000, seen);
@@ -934,18 +1031,94 @@
     wait_idle(20000);
     scrub_off();
     wait_quiescent(20000);
+    race_on = 1'b0;
+    outcomes = '{default: 0};
     foreach (port_data[i]) begin
+      int outcome;
       wait_stored(lines[i], port_data[i], 2000);
-      if (dram_commands(lines[i], 1'b1) > 2) written_back++;
+      outcome = race_outcome(20 + 12 * i, original[i], port_data[i], "scrub race");
+      if (outcome >= 0) outcomes[outcome]++;
       read_one(i % 4, lines[i], burst);
       if (burst.return_data != port_data[i]) begin
         errors++;
         $display("ERROR line %h does not hold the port write after the scrub", lines[i]);
       end
     end
-    $display("%0d of %0d lines raced with a port write, %0d write-backs issued", port_data.size(), lines.size(),
-             written_back);
+    $display("%0d of %0d lines raced with a port write: %0d written back first, %0d dropped before the return, %0d after it",
+             port_data.size(), lines.size(), outcomes[0], outcomes[1], outcomes[2]);
     if (port_data.size() != lines.size()) errors++;
+  endtask
+
+  // background reads keep the scheduler in read mode, so a port write waits in the write queue
+  // while the scrub read returns and the write-back must be dropped at its insertion
+  task automatic run_ecc_scrub_drop();
+    longint lines[$];
+    longint busy[$];
+    bit [511:0] port_data[$];
+    bit [511:0] original[$];
+    axi_burst burst;
+    int delays[8] = '{0, 1, 2, 3, 4, 6, 8, 10};
+    int outcomes[3];
+    bit seen;
+    ras_start();
+    race_clear();
+    for (int i = 0; i < 8; i++) lines.push_back(scrub_line(0, 24 + 10 * i));
+    for (int i = 0; i < 64; i++) busy.push_back(line_of(0, 0, 1, i % 4, 600 + (i / 4) % 8, (i * 7) % 128));
+    fill_lines(busy);
+    foreach (lines[i]) begin
+      bit [511:0] value;
+      write_line(i % 4, 1, lines[i], value);
+      original.push_back(value);
+    end
+    wait_quiescent(20000);
+    repeat (100) @(negedge clk);
+    foreach (lines[i]) store_error(lines[i], i, -1);
+
+    background_on = 1'b1;
+    for (int p = 1; p < 4; p++)
+      fork
+        automatic int port = p;
+        while (background_on) begin
+          while (agents[port].read_queue.size() < 8)
+            agents[port].queue_burst(line_burst(1'b0, port + 4, busy[$urandom % busy.size()], 0));
+          @(negedge clk);
+        end
+      join_none
+    ras_source = SOURCE_SCRUB;
+    race_on = 1'b1;
+    scrub_on(1);
+    foreach (lines[i]) begin
+      axi_burst write;
+      wait_scrub_read(lines[i], 0, 40000, seen);
+      if (!seen) break;
+      repeat (delays[i]) @(negedge clk);
+      write = line_burst(1'b1, 6, lines[i], 0);
+      agents[0].queue_burst(write);
+      port_data.push_back(write.line_data[0]);
+    end
+    stop_background(50000);
+    scrub_off();
+    wait_quiescent(20000);
+    race_on = 1'b0;
+    outcomes = '{default: 0};
+    foreach (port_data[i]) begin
+      int outcome;
+      wait_stored(lines[i], port_data[i], 2000);
+      outcome = race_outcome(24 + 10 * i, original[i], port_data[i], "scrub drop");
+      if (outcome >= 0) outcomes[outcome]++;
+      read_one(0, lines[i], burst);
+      if (burst.return_data != port_data[i]) begin
+        errors++;
+        $display("ERROR line %h does not hold the port write after the scrub", lines[i]);
+      end
+    end
+    $display("%0d of %0d lines raced with a port write under read traffic: %0d written back first, %0d dropped before the return, %0d after it",
+             port_data.size(), lines.size(), outcomes[0], outcomes[1], outcomes[2]);
+    if (port_data.size() != lines.size()) errors++;
+    if (outcomes[2] == 0) begin
+      errors++;
+      $display("ERROR no write-back was dropped after its scrub read returned");
+    end
   endtask
 
   // reset while the scrub has a line out, then an access in the first cycle after reset
