@@ -18,7 +18,7 @@ $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 
 # the tracker and chipkill modes are included into the testbench module
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
-	dv/tb/tb_lh_top_ecc.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
+	dv/tb/tb_lh_top_ecc.sv dv/tb/tb_lh_top_pm.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
 
 # vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
 define vtest_shared
@@ -48,9 +48,14 @@ TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register 
 
 $(foreach m,$(TOP_ECC_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
+# power states, both builds
+TOP_PM_MODES := pm_pd_traffic pm_sr_traffic pm_refresh pm_tracker pm_attack pm_reset pm_counters pm_idle
+
+$(foreach m,$(TOP_PM_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+
 # reduced build: top_reduced runs the random mode, the other modes share its binary
 # reduced rand_bw prints its figure only: 8 banks at T_RC 16 cap random row misses at half of peak
 $(eval $(call vtest,top_reduced,tb_lh_top,$(TOP_SRC),+mode=random,+define+LH_REDUCED $(TOP_VFLAGS)))
 
-$(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES),\
+$(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 	$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))

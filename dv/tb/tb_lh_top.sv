@@ -671,6 +671,7 @@ module tb_lh_top;
 
 `include "tb_lh_top_rh.sv"
 `include "tb_lh_top_ecc.sv"
+`include "tb_lh_top_pm.sv"
 
   // traffic modes
   task automatic run_smoke();
@@ -1323,7 +1324,7 @@ module tb_lh_top;
     refi = T_REFI_RESET;
     refi2 = T_REFI2_RESET;
     // a set of four REFSB takes 4 x T_RFCSB = 168 cycles, so the interval must be longer
-    if (mode == "refresh") refi2 = 256;
+    if (mode == "refresh" || mode == "pm_refresh") refi2 = 256;
     bring_up(1, 1, refi, refi2);
 
     case (mode)
@@ -1376,6 +1377,14 @@ module tb_lh_top;
       "rh_word_parity": run_rh_word_parity();
       "rh_meter": run_rh_meter();
       "rh_telemetry": run_rh_telemetry();
+      "pm_pd_traffic": run_pm_pd_traffic();
+      "pm_sr_traffic": run_pm_sr_traffic();
+      "pm_refresh": run_pm_refresh();
+      "pm_tracker": run_pm_tracker();
+      "pm_attack": run_pm_attack();
+      "pm_reset": run_pm_reset();
+      "pm_counters": run_pm_counters();
+      "pm_idle": run_pm_idle(200000, 95.0);
       default: begin
         errors++;
         $display("ERROR unknown mode %s", mode);
