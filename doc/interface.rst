@@ -593,7 +593,7 @@ Tracker, mitigation and metering (shadowed, group TRACKER)
 offset   name          fields                                           reset
 =======  ============  ===============================================  ===========
 0x140    RH_CFG        1:0 RADIUS (blast radius, 1 or 2)                1
-0x144    RH_THRESH     12:0 T (threshold), 28:16 L (spill limit)        2048, 512
+0x144    RH_THRESH     12:0 T (threshold), 28:16 L (spill limit)        4096, 2048
 0x148    RH_PROB       15:0 PROB (sampling probability, PROB / 65536)   0x0800
 0x14C    RH_SEED       31:0 LFSR seed                                   0x2545_F491
 0x150    RH_WINDOW     15:0 REFS (refreshes per window, normal mode)    8192
@@ -615,8 +615,9 @@ the following hold, where p = PROB / 65536:
 * REFS is at least 4.
 * METER_IVL is at least 16.
 
-The reset values form a valid configuration. PROB_DEFAULT, the probability used
-when the tracker fails closed, is the reset value of ``RH_PROB`` (0x0800).
+The reset values form a valid configuration, and T and L follow the rule of
+`Choosing T and L`_ for the test configuration. PROB_DEFAULT, the probability
+used when the tracker fails closed, is the reset value of ``RH_PROB`` (0x0800).
 
 Tracker status, telemetry and error injection (direct)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -902,6 +903,53 @@ index adds T_RFCSB + T_RP + T_RAS + T_WR + 8. A bank with mitigation work is
 precharged as soon as ``T_RAS`` allows and ahead of mitigation ACTs, so the
 bound needs no extra term for small ``T_RAS``.
 
+Choosing T and L
+~~~~~~~~~~~~~~~~
+
+T and L are chosen from the window length and the ACT rate so that benign
+traffic leaves every sub-bank LIGHT and raises no trigger.
+
+An ACT adds at most one to the sum of its table's counts, and a spill takes 24
+from it (every entry is live when a spill happens). A sub-bank that receives A
+ACTs in a window therefore spills at most A / 25 times in that window, in any
+order of rows. Let W be the window length in cycles (``REFS`` · ``T_REFI`` in
+normal mode, 2 · ``REFS`` · ``T_REFI2`` in fine-granularity mode) and R the ACT
+rate of a subchannel per cycle, which is at most 1 because the row slot takes
+one row command per cycle. Traffic that an address map spreads evenly over the
+256 sub-banks of a subchannel (uniform random addresses, for example) gives
+each sub-bank about W · R / 256 ACTs per window. L is chosen as
+
+  L ≥ 1.25 · W · R / (256 · 25), that is L ≥ W / 5120 at R = 1,
+
+where the factor 1.25 covers the spread of the ACT counts over sub-banks and
+windows. T is at least 2L, the validity rule. In a LIGHT sub-bank S is below L,
+so a row with at most T - L ACTs in a window has an estimate below T and never
+triggers. With T = 2L that is L ACTs per row and window.
+
+The protected bound that remains is the one of `Bounds`_: an aggressor
+triggers by its 2T-th ACT since its victim's last refresh, and no victim's
+aggressor count reaches 4 · RADIUS · (T + 4).
+
+=======================================  =====================================
+figure                                   test configuration
+=======================================  =====================================
+W (8,192 refreshes of ``T_REFI`` 1,248)   10,223,616 cycles (32 ms)
+W / 5120                                 1,997
+L (reset)                                2,048
+T (reset)                                4,096
+ACTs per row and window without trigger  2,048
+aggressor ACTs before its trigger        8,192 (2T)
+victim bound at RADIUS 1                 16,400
+=======================================  =====================================
+
+In the reduced build a subchannel has 32 sub-banks and at most half an ACT
+per cycle (8 banks at ``T_RC`` 16). The rule then asks for L of at least
+1.25 · W · 0.5 / (32 · 25) = 7,987 and T of at least 15,974, beyond the 13-bit
+fields of ``RH_THRESH`` and of the table's counts. The reduced build keeps the
+reset values of the full build, so uniform random traffic at its highest ACT
+rate (up to 6,389 spills per sub-bank and window) can take sub-banks to HEAVY
+within a window.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -963,7 +1011,18 @@ what the tracker counts or mitigates.
 
 Intervals are counted from reset. An ACT is charged in the cycle in which it
 is on ``m_phyS_cmd0``, and a port whose charge exceeds the budget in cycle n
-is throttled from cycle n + 1 to the last cycle of the interval. A new
+is throttled from cycle n + 1 to the last cycle of the interval.
+
+In a throttled span of D cycles (from cycle n + 1 to the end of the interval)
+at most ceil(D / I) line requests of the port pass its throttle point, where I
+is ``THROTTLE.INTERVAL`` (0 acts as 1). The first can pass in cycle n + 1 if
+at least I cycles have passed since the port's previous line request, and each
+later one no sooner than I cycles after the one before. Line requests that
+passed the throttle point before cycle n + 1 are not held back and still
+reach the subchannel queues. The port keeps accepting bursts on AR and AW
+while it has room (64 reads and 32 writes), so the lines of bursts accepted in
+a span can exceed ceil(D / I) by the lines that the port holds ahead of its
+throttle point at the end of the span. A new
 ``METER_IVL`` ends the current interval once its cycle count reaches the new
 value. ``RH_STATUS.THROTTLED`` shows the metered state only, not
 ``THROTTLE.FORCE``.
