@@ -58,8 +58,8 @@ module lh_csr_rh #(
     16'd8192,  // refreshes per window
     32'h2545_F491,  // seed
     16'h0800,  // probability
-    13'd512,  // spill limit
-    13'd2048,  // threshold
+    13'd2048,  // spill limit
+    13'd4096,  // threshold
     2'd1  // radius
   };
 

@@ -133,6 +133,9 @@
 
 #define LH_RH_CFG_RADIUS(v) ((v) & 0x3u)
 #define LH_RH_THRESH(t, l) (((t) & 0x1FFFu) | (((l) & 0x1FFFu) << 16))
+/* RH_THRESH reset, chosen for DDR5-5120 and a 32 ms window of 8,192 refreshes */
+#define LH_RH_T_RESET 4096u
+#define LH_RH_L_RESET 2048u
 #define LH_RH_STATUS_FAIL_CLOSED (1u << 0)
 #define LH_RH_STATUS_TRACKER_REFUSED (1u << 1)
 #define LH_RH_STATUS_THROTTLED(v) (((v) >> 4) & 0xFu)

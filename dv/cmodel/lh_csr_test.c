@@ -95,7 +95,8 @@ static const lh_csr_reg_t regs[] = {
 
   /* tracker group: listed so that its offsets count as mapped, its behaviour is tested at the top level */
   {"RH_CFG", LH_REG_RH_CFG, KIND_TRACKER, 1, 1, 0x3u, 0x3u},
-  {"RH_THRESH", LH_REG_RH_THRESH, KIND_TRACKER, LH_RH_THRESH(2048, 512), LH_RH_THRESH(2048, 512),
+  {"RH_THRESH", LH_REG_RH_THRESH, KIND_TRACKER, LH_RH_THRESH(LH_RH_T_RESET, LH_RH_L_RESET),
+   LH_RH_THRESH(LH_RH_T_RESET, LH_RH_L_RESET),
    LH_RH_THRESH(0x1FFF, 0x1FFF), LH_RH_THRESH(0x1FFF, 0x1FFF)},
   {"RH_PROB", LH_REG_RH_PROB, KIND_TRACKER, 0x800, 0x800, 0xFFFFu, 0xFFFFu},
   {"RH_SEED", LH_REG_RH_SEED, KIND_TRACKER, 0x2545F491u, 0x2545F491u, 0xFFFFFFFFu, 0xFFFFFFFFu},

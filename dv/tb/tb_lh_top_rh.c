@@ -145,8 +145,8 @@ static tracker_group_t reset_group(void)
   tracker_group_t group;
 
   group.radius = 1;
-  group.t = 2048;
-  group.l = 512;
+  group.t = LH_RH_T_RESET;
+  group.l = LH_RH_L_RESET;
   group.prob = LH_RH_PROB_DEFAULT;
   group.seed = 0x2545F491u;
   group.refs = 8192;
