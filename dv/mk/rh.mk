@@ -13,6 +13,16 @@ $(BUILD)/lh_rh_model/lh_rh_model_test: dv/cmodel/lh_rh_model_test.c $(RH_MODEL) 
 test-lh_rh_model: $(BUILD)/lh_rh_model/lh_rh_model_test
 	@BUILD=$(BUILD) scripts/run_test.sh lh_rh_model $<
 
+# the reset T and L against benign ACT streams over two full windows of the test configuration
+TESTS += lh_rh_benign
+$(BUILD)/lh_rh_benign/lh_rh_benign_test: dv/cmodel/lh_rh_benign_test.c $(RH_MODEL) $(MAP_MODEL) \
+		dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_map.h sw/lh_regs.h
+	@mkdir -p $(BUILD)/lh_rh_benign
+	@$(CC) -O2 -Wall -Wextra -Isw -Idv/cmodel -o $@ dv/cmodel/lh_rh_benign_test.c $(RH_MODEL) $(MAP_MODEL)
+.PHONY: test-lh_rh_benign
+test-lh_rh_benign: $(BUILD)/lh_rh_benign/lh_rh_benign_test
+	@BUILD=$(BUILD) scripts/run_test.sh lh_rh_benign $<
+
 $(eval $(call vtest,lh_rh_random,tb_lh_rh,$(RH_SRC),+mode=random +seed=51,$(RH_FLAGS)))
 
 # rh_mode(name, plusargs): a mode that runs the binary of lh_rh_random
