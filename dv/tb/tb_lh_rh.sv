@@ -137,6 +137,18 @@ module tb_lh_rh;
   int trig_sampled = 0;
   int trig_widened = 0;
   int ev_seen[4];
+  int back_to_back = 0;
+  logic last_valid = 1'b0;
+  logic [`LH_A_W-1:0] last_addr = '0;
+
+  function automatic logic [7:0] subbank_of(logic [`LH_A_W-1:0] addr);
+    return {addr[`LH_A_RANK], addr[`LH_A_BG+:`LH_BGF_W], addr[`LH_A_BANK+:`LH_BANK_W], addr[`LH_A_SB+:`LH_SB_W]};
+  endfunction
+
+  // ACTs to one sub-bank in consecutive cycles
+  c_back_to_back :
+  cover property (@(posedge clk) rst_n && act_valid && $past(act_valid) &&
+                  subbank_of(act_addr) == subbank_of($past(act_addr)));
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -213,6 +225,9 @@ module tb_lh_rh;
     pulse_tick = '0;
     pulse_inject = 1'b0;
     if (act_valid) acts++;
+    if (act_valid && last_valid && subbank_of(act_addr) == subbank_of(last_addr)) back_to_back++;
+    last_valid = act_valid;
+    last_addr = act_addr;
 
     lh_rh_dpi_cycle(int'(rst_n), int'(act_valid), int'(act_addr), int'(act_mit), int'(act_port),
                     int'(window_tick), int'(clear_all), int'(fail_closed), int'(lfsr_load),
@@ -565,6 +580,8 @@ module tb_lh_rh;
     if (trig_count == 0) fail("no count trigger reached");
     if (mode != "hot" && mode != "parity" && trig_sampled == 0) fail("no sample reached");
     if (mode == "parity" && ev_seen[3] == 0) fail("no parity error reached");
+    $display("%0d ACTs to one sub-bank in consecutive cycles", back_to_back);
+    if (mode == "b2b" && back_to_back == 0) fail("no ACTs to one sub-bank in consecutive cycles");
     if ((mode == "random" || mode == "window" || mode == "spill") &&
         (ev_seen[0] == 0 || ev_seen[1] == 0 || ev_seen[2] == 0))
       fail("a mode transition was not reached");
