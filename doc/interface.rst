@@ -922,7 +922,8 @@ each sub-bank about W · R / 256 ACTs per window. L is chosen as
   L ≥ 1.25 · W · R / (256 · 25), that is L ≥ W / 5120 at R = 1,
 
 where the factor 1.25 covers the spread of the ACT counts over sub-banks and
-windows. T is at least 2L, the validity rule. In a LIGHT sub-bank S is below L,
+windows. Traffic confined to fewer sub-banks gives each of them more ACTs,
+and L must then grow in proportion. T is at least 2L, the validity rule. In a LIGHT sub-bank S is below L,
 so a row with at most T - L ACTs in a window has an estimate below T and never
 triggers. With T = 2L that is L ACTs per row and window.
 
