@@ -58,6 +58,19 @@
   longint acts_seen;
   longint last_act[longint];
   longint act_gaps[int];
+
+  // ACTs of each row and sub-bank in the current window of its rank
+  int row_window_acts[longint];
+  longint row_window[longint];
+  int most_row_acts;
+  int most_subbank_acts;
+
+  // last ACTs of each subchannel, for pairs to one sub-bank tight_gap cycles apart with
+  // ACTs to other sub-banks in every cycle between
+  int tight_gap;
+  longint tight_pairs;
+  longint recent_cycle[2][$];
+  longint recent_subbank[2][$];
   longint refresh_sets[2][2];
   longint watch_bank = -1;
   int watch_log[$];
@@ -93,6 +106,45 @@
     sub_bank = bank_key(key) | (key & 16'hffff) / SUB_BANK_ROWS;
     if (last_act.exists(sub_bank) && cycle - last_act[sub_bank] < 8) act_gaps[int'(cycle - last_act[sub_bank])]++;
     last_act[sub_bank] = cycle;
+    count_window_act(key, int'(word[`LH_C_RANK]), sub);
+    count_window_act(sub_bank | (longint'(1) << 48), int'(word[`LH_C_RANK]), sub);
+    note_tight_pair(sub, sub_bank);
+  endfunction
+
+  function automatic void count_window_act(longint key, int rank, int sub);
+    longint window;
+    if (rh_window == 0) return;
+    window = refresh_sets[sub][rank] / rh_window;
+    if (!row_window.exists(key) || row_window[key] != window) begin
+      row_window[key] = window;
+      row_window_acts[key] = 0;
+    end
+    row_window_acts[key]++;
+    if (key >> 48) begin
+      if (row_window_acts[key] > most_subbank_acts) most_subbank_acts = row_window_acts[key];
+    end else if (row_window_acts[key] > most_row_acts) begin
+      most_row_acts = row_window_acts[key];
+    end
+  endfunction
+
+  function automatic void note_tight_pair(int sub, longint sub_bank);
+    int size;
+    bit tight;
+    size = recent_cycle[sub].size();
+    if (tight_gap > 0 && size >= tight_gap) begin
+      tight = 1'b1;
+      for (int i = 1; i <= tight_gap; i++) begin
+        if (recent_cycle[sub][size-i] != cycle - i) tight = 1'b0;
+        else if ((recent_subbank[sub][size-i] == sub_bank) != (i == tight_gap)) tight = 1'b0;
+      end
+      if (tight) tight_pairs++;
+    end
+    recent_cycle[sub].push_back(cycle);
+    recent_subbank[sub].push_back(sub_bank);
+    if (size >= 8) begin
+      void'(recent_cycle[sub].pop_front());
+      void'(recent_subbank[sub].pop_front());
+    end
   endfunction
 
   // row commands that touch the watched bank
@@ -572,27 +624,42 @@
     expect_mitigations("attack across heavy exit");
   endtask
 
-  // ACTs to one sub-bank at the shortest spacing: two cycles for mitigation ACT and PRE pairs,
-  // three or more from a demand ACT with RDA to the next ACT
+  // ACTs to one sub-bank T_RC apart with ACTs to other sub-banks in every cycle between, so that
+  // the tracker pipeline holds other sub-banks whenever one comes back. Three attackers on banks of
+  // three bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle. T_RC of
+  // 3 is the shortest at which a demand ACT can follow its own RDA and auto-precharge, and a
+  // mitigation pair leaves its PRE in the row slot between, so no shorter case exists.
   task automatic run_rh_back_to_back();
-    short_timing(1, 1, 1, 2, 1);
+    watchdog = 1000000;
+    short_timing(1, 1, 1, 3, 1);
     closed_page();
     rh_configure(2, 32, 16, 16384, 8);
     rh_watch = 1'b1;
     watch_bank = row_key(0, 0, 1, 0, 0);
+    attacked_banks = 3;
     wait_boundaries(3, 200000);
     dram0.clear_oracle();
+    tight_gap = 3;
+    tight_pairs = 0;
     set_attack(0, {7000, 7003});
-    start_attack(0);
+    for (int port = 1; port < 3; port++) begin
+      attack_lines[port].delete();
+      attack_lines[port].push_back(line_at(0, port + 1, port, 7100 + port, 0));
+      attack_lines[port].push_back(line_at(0, port + 1, port, 7104 + port, 1));
+    end
+    for (int port = 0; port < 3; port++) start_attack(port);
     wait_boundaries(2, 200000);
-    stop_attack(0, 20000);
+    for (int port = 0; port < 3; port++) stop_attack(port, 20000);
     rh_report("rh_back_to_back");
     expect_mitigations("back-to-back attack");
     foreach (act_gaps[g]) $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart",
                                    test_name("rh_back_to_back"), act_gaps[g], g);
-    if (!act_gaps.exists(2)) begin
+    $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart with other sub-banks in every cycle between",
+             test_name("rh_back_to_back"), tight_pairs, tight_gap);
+    if (tight_pairs == 0) begin
       errors++;
-      $display("ERROR no two ACTs to one sub-bank 2 cycles apart");
+      $display("ERROR no two ACTs to one sub-bank %0d cycles apart with ACTs to other sub-banks between",
+               tight_gap);
     end
   endtask
 
@@ -692,11 +759,17 @@
     end
   endtask
 
+  // T and L follow the window as the reset values follow the real one (L at least W / 5120, T
+  // twice L): a window of 128 refreshes of T_REFI2 gives L 16 and T 32
   task automatic run_rh_benign();
-    rh_configure(1, 2048, 512, 2048, 8);
+    string kinds[3] = '{"sequential", "uniform random", "zipf"};
+    watchdog = 3000000;
+    rh_configure(1, 32, 16, 16384, 64);
     rh_watch = 1'b1;
-    wait_boundaries(3, 200000);
+    wait_boundaries(3, 400000);
     for (int kind = 0; kind < 3; kind++) begin
+      most_row_acts = 0;
+      most_subbank_acts = 0;
       background_on = 1'b1;
       case (kind)
         0: fork
@@ -718,14 +791,16 @@
           zipf_stream(3);
         join_none
       endcase
-      wait_boundaries(2, 200000);
+      wait_boundaries(2, 400000);
       stop_background(100000);
+      $display("RH %s %s: most ACTs in one window %0d of a row, %0d of a sub-bank (T %0d, L %0d)",
+               test_name("rh_benign"), kinds[kind], most_row_acts, most_subbank_acts, 32, 16);
     end
     rh_report("rh_benign");
-    if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0) begin
+    if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0 || rh_to_heavy != 0) begin
       errors++;
-      $display("ERROR benign traffic caused tracker work: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs",
-               foreign_acts, rh_mitigations, rh_mitigation_acts);
+      $display("ERROR benign traffic caused tracker work: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs, %0d entries into HEAVY",
+               foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
     end
   endtask
 

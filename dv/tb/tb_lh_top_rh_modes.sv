@@ -240,18 +240,26 @@
     endcase
   endfunction
 
-  // metering: port 0 attacks and is charged for its mitigations, port 1 reads beside it. While
-  // the model has port 0 throttled, its AR handshakes are counted against one line per
-  // THROTTLE.INTERVAL, with 16 lines of slack per throttled span for reads that the port holds
-  // ahead of its line splitter. Port 2 is forced and idle, which THROTTLED must not show.
+  // line requests of port 0 that pass its throttle point in this cycle
+  function automatic int throttle_point_lines();
+    return int'(dut.g_port[0].u_axi.u_map.map_valid[0]) + int'(dut.g_port[0].u_axi.u_map.map_valid[1]);
+  endfunction
+
+  // metering: port 0 attacks and is charged for its mitigations, port 1 reads beside it. In every
+  // span in which the model has port 0 throttled, the line requests that pass its throttle point
+  // are counted against ceil(D / THROTTLE.INTERVAL) for a span of D cycles. Its AR handshakes are
+  // only reported, because the port takes bursts while it has room. Port 2 is forced and idle,
+  // which THROTTLED must not show.
   task automatic run_rh_meter();
     localparam int INTERVAL = 64;
-    localparam int SLACK = 16;
     longint spans;
     longint span_cycles;
     longint span_start;
-    longint admitted;
-    longint limit;
+    longint span_lines;
+    longint lines;
+    longint handshakes;
+    longint over_spans;
+    longint disagree;
     bit was_throttled;
     bit status_checked;
     bit measuring;
@@ -270,27 +278,44 @@
     start_attack(0);
     spans = 0;
     span_cycles = 0;
-    admitted = 0;
-    limit = 0;
+    span_lines = 0;
+    lines = 0;
+    handshakes = 0;
+    over_spans = 0;
+    disagree = 0;
     was_throttled = 1'b0;
     status_checked = 1'b0;
     measuring = 1'b1;
     fork
       begin
+        // sampled after the model has taken the cycle's ACTs, and before the next edge
         repeat (100000) begin
-          @(posedge clk);
-          if (tb_rh_sb_throttled() & 1) begin
+          bit throttled;
+          @(negedge clk);
+          throttled = tb_rh_sb_throttled() & 1;
+          if (throttled != dut.rh_throttle[0]) disagree++;
+          if (was_throttled && !throttled) begin
+            if (span_lines > (cycle - span_start + INTERVAL - 1) / INTERVAL) begin
+              over_spans++;
+              if (over_spans < 5)
+                $display("ERROR port 0 passed %0d line requests in a throttled span of %0d cycles from cycle %0d",
+                         span_lines, cycle - span_start, span_start);
+            end
+          end
+          if (throttled) begin
             if (!was_throttled) begin
               spans++;
               span_start = cycle;
-              limit += SLACK + 1;
+              span_lines = 0;
             end
             span_cycles++;
-            if (cycle - span_start > 0 && (cycle - span_start) % INTERVAL == 0) limit++;
-            if (ar_handshake(0)) admitted++;
+            span_lines += throttle_point_lines();
+            lines += throttle_point_lines();
+            if (ar_handshake(0)) handshakes++;
           end
-          was_throttled = tb_rh_sb_throttled() & 1;
+          was_throttled = throttled;
         end
+        if (was_throttled && span_lines > (cycle + 1 - span_start + INTERVAL - 1) / INTERVAL) over_spans++;
         measuring = 1'b0;
       end
       begin
@@ -310,15 +335,19 @@
     apb_set(`LH_REG_THROTTLE, 16);
     rh_report("rh_meter");
     expect_mitigations("metered attack");
-    $display("RH %s port 0 throttled in %0d spans over %0d cycles, %0d lines admitted, limit %0d",
-             test_name("rh_meter"), spans, span_cycles, admitted, limit);
+    $display("RH %s port 0 throttled in %0d spans over %0d cycles, %0d line requests past the throttle point, %0d AR handshakes, %0d spans over ceil(D / %0d)",
+             test_name("rh_meter"), spans, span_cycles, lines, handshakes, over_spans, INTERVAL);
     if (spans == 0 || !status_checked) begin
       errors++;
       $display("ERROR the attacking port was never throttled long enough to read its status");
     end
-    if (admitted > limit) begin
+    if (over_spans != 0) begin
       errors++;
-      $display("ERROR a throttled port admitted %0d lines, at most %0d allowed", admitted, limit);
+      $display("ERROR %0d throttled spans passed more line requests than the interval allows", over_spans);
+    end
+    if (disagree != 0) begin
+      errors++;
+      $display("ERROR the throttle of port 0 differs from the metered state in %0d cycles", disagree);
     end
     expect_bits(`LH_REG_IRQ_STATUS, 'h800, 'h800, "throttle interrupt");
   endtask
