@@ -34,6 +34,7 @@ module lh_rh_formal (
   localparam [1:0] OVERLAP = 2'd2;
   localparam [1:0] STATE_WORD = 2'd0;
   localparam [1:0] STATE_FRESH_LIGHT = 2'd1;
+  localparam [1:0] STATE_FRESH_HEAVY = 2'd2;
 
   reg rst_n = 1'b0;
 
@@ -129,24 +130,34 @@ module lh_rh_formal (
   end
 `endif
 
-  // ACTs two cycles back are in stage C
-  reg [1:0] valid_hist;
-  reg [1:0] index_hist[0:1];
-  reg [3:0] row_hist  [0:1];
+  // an ACT updates its table UPDATE_DELAY cycles after it is presented
+  localparam UPDATE_DELAY = 2;
+
+  reg [UPDATE_DELAY-1:0] valid_hist;
+  reg [1:0] index_hist[0:UPDATE_DELAY-1];
+  reg [3:0] row_hist  [0:UPDATE_DELAY-1];
+  integer h;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_hist <= 2'b00;
+      valid_hist <= {UPDATE_DELAY{1'b0}};
     end else begin
-      valid_hist <= {valid_hist[0], act_valid};
+      valid_hist <= {valid_hist[UPDATE_DELAY-2:0], act_valid};
     end
     index_hist[0] <= act_index;
-    index_hist[1] <= index_hist[0];
     row_hist[0] <= act_row;
-    row_hist[1] <= row_hist[0];
+    for (h = 1; h < UPDATE_DELAY; h = h + 1) begin
+      index_hist[h] <= index_hist[h-1];
+      row_hist[h] <= row_hist[h-1];
+    end
   end
 
-  wire watch_act = valid_hist[1] && (index_hist[1] == watch_index) && (row_hist[1] == watch_row);
+  wire update_valid = valid_hist[UPDATE_DELAY-1];
+  wire [1:0] update_index = index_hist[UPDATE_DELAY-1];
+  wire [3:0] update_row = row_hist[UPDATE_DELAY-1];
+
+  wire watch_update = update_valid && (update_index == watch_index);
+  wire watch_act = watch_update && (update_row == watch_row);
   wire count_trig = u_rh.c_valid_reg && u_rh.c_count_trig;
 
   // ACTs to the watched row since its last count trigger, in this window and the one before
@@ -185,17 +196,156 @@ module lh_rh_formal (
   wire [1:0] word_mode = newest[W_MODE+:2];
   wire [COUNT_W-1:0] spill = newest[W_S+:COUNT_W];
 
-  reg [1:0] mode_base;
+  // expected state of the watched sub-bank, from its own ACTs, boundaries and clears. Only a
+  // parity error is taken from the tracker's check, and a_parity_injected limits it to injections.
+  reg [1:0] exp_state_reg;
+  reg [1:0] exp_age_reg;
+  reg [1:0] exp_mode_reg;
+  reg [COUNT_W-1:0] exp_spill_reg;
+  reg [TAG_W-1:0] exp_tag_reg[0:ENTRIES-1];
+  reg [COUNT_W-1:0] exp_count_reg[0:ENTRIES-1];
+
+  reg [1:0] exp_state_next;
+  reg [1:0] exp_age_next;
+  reg [1:0] exp_mode_next;
+  reg [COUNT_W-1:0] exp_spill_next;
+  reg [TAG_W-1:0] exp_tag_next[0:ENTRIES-1];
+  reg [COUNT_W-1:0] exp_count_next[0:ENTRIES-1];
+
+  wire watch_parity_err = watch_update && u_rh.c_parity_err;
+
+  reg [1:0] exp_base;
   reg [1:0] mode;
+  reg [1:0] update_mode;
+  reg update_fresh;
+  reg update_hit;
+  reg update_free;
+  integer x;
 
   always @* begin
-    if (state == STATE_WORD) mode_base = word_mode;
-    else if (state == STATE_FRESH_LIGHT) mode_base = LIGHT;
-    else mode_base = HEAVY;
+    if (exp_state_reg == STATE_WORD) exp_base = exp_mode_reg;
+    else if (exp_state_reg == STATE_FRESH_LIGHT) exp_base = LIGHT;
+    else exp_base = HEAVY;
 
-    if (age == 2'd0) mode = mode_base;
-    else if (age == 2'd1) mode = (mode_base == HEAVY) ? OVERLAP : LIGHT;
+    if (exp_age_reg == 2'd0) mode = exp_base;
+    else if (exp_age_reg == 2'd1) mode = (exp_base == HEAVY) ? OVERLAP : LIGHT;
     else mode = LIGHT;
+
+    exp_state_next = exp_state_reg;
+    exp_age_next = exp_age_reg;
+    exp_mode_next = exp_mode_reg;
+    exp_spill_next = exp_spill_reg;
+    for (x = 0; x < ENTRIES; x = x + 1) begin
+      exp_tag_next[x] = exp_tag_reg[x];
+      exp_count_next[x] = exp_count_reg[x];
+    end
+
+    // table update of an ACT to the watched sub-bank
+    update_fresh = watch_parity_err || (exp_state_reg != STATE_WORD) || (exp_age_reg != 2'd0);
+    update_mode = watch_parity_err ? HEAVY : mode;
+    update_hit = 1'b0;
+    update_free = 1'b0;
+    if (watch_update) begin
+      if (update_fresh) begin
+        for (x = 0; x < ENTRIES; x = x + 1) exp_count_next[x] = {COUNT_W{1'b0}};
+        exp_spill_next = {COUNT_W{1'b0}};
+        exp_mode_next = update_mode;
+      end else if (exp_spill_reg > cfg_l) begin
+        exp_spill_next = cfg_l;
+        exp_mode_next = HEAVY;
+      end
+
+      for (x = 0; x < ENTRIES; x = x + 1) begin
+        if (!update_hit && (exp_count_next[x] != 0) && (exp_tag_next[x] == update_row)) begin
+          update_hit = 1'b1;
+          if ({1'b0, exp_count_next[x]} + 5'd1 + {1'b0, exp_spill_next} >= {1'b0, T}) begin
+            exp_count_next[x] = {COUNT_W{1'b0}};
+          end else begin
+            exp_count_next[x] = exp_count_next[x] + 1'b1;
+          end
+        end
+      end
+      for (x = 0; x < ENTRIES; x = x + 1) begin
+        if (!update_hit && !update_free && (exp_count_next[x] == 0)) begin
+          update_free = 1'b1;
+          exp_tag_next[x] = update_row;
+          exp_count_next[x] = 1;
+        end
+      end
+      if (!update_hit && !update_free) begin
+        for (x = 0; x < ENTRIES; x = x + 1) exp_count_next[x] = exp_count_next[x] - 1'b1;
+        if (exp_mode_next != HEAVY) begin
+          exp_spill_next = exp_spill_next + 1'b1;
+          if (exp_spill_next >= cfg_l) begin
+            exp_spill_next = cfg_l;
+            exp_mode_next = HEAVY;
+          end
+        end
+      end
+    end
+
+    // a clear discards the update of its cycle, and a touch in a tick's cycle starts at age 1
+    if (clear_all) begin
+      exp_state_next = STATE_FRESH_HEAVY;
+      exp_age_next = 2'd0;
+    end else if (watch_update) begin
+      exp_state_next = STATE_WORD;
+      exp_age_next = window_tick ? 2'd1 : 2'd0;
+    end else if (window_tick && (exp_age_reg != 2'd2)) begin
+      exp_age_next = exp_age_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_state_reg <= STATE_FRESH_LIGHT;
+      exp_age_reg <= 2'd0;
+      exp_mode_reg <= LIGHT;
+      exp_spill_reg <= {COUNT_W{1'b0}};
+      for (x = 0; x < ENTRIES; x = x + 1) begin
+        exp_tag_reg[x] <= {TAG_W{1'b0}};
+        exp_count_reg[x] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      exp_state_reg <= exp_state_next;
+      exp_age_reg <= exp_age_next;
+      exp_mode_reg <= exp_mode_next;
+      exp_spill_reg <= exp_spill_next;
+      for (x = 0; x < ENTRIES; x = x + 1) begin
+        exp_tag_reg[x] <= exp_tag_next[x];
+        exp_count_reg[x] <= exp_count_next[x];
+      end
+    end
+  end
+
+  // injections seen, and the tracker's word against the expected one
+  reg inject_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) inject_seen_reg <= 1'b0;
+    else if (inject_parity) inject_seen_reg <= 1'b1;
+  end
+
+  // a word as the tracker writes it, with every parity even and a legal mode
+  function automatic word_good(input [WORD_W-1:0] word);
+    integer z;
+    begin
+      word_good = !(^word[WORD_W-1:W_S]) && (word[W_MODE+:2] != 2'd3);
+      for (z = 0; z < ENTRIES; z = z + 1) begin
+        if (^word[z*ENTRY_W+:ENTRY_W]) word_good = 1'b0;
+      end
+    end
+  endfunction
+
+  reg table_match;
+  integer y;
+
+  always @* begin
+    table_match = (word_mode == exp_mode_reg) && (spill == exp_spill_reg);
+    for (y = 0; y < ENTRIES; y = y + 1) begin
+      if (newest[y*ENTRY_W+TAG_W+:COUNT_W] != exp_count_reg[y]) table_match = 1'b0;
+      if ((exp_count_reg[y] != 0) && (newest[y*ENTRY_W+:TAG_W] != exp_tag_reg[y])) table_match = 1'b0;
+    end
   end
 
   // count plus S of the watched row, or S when it has no entry
@@ -214,7 +364,7 @@ module lh_rh_formal (
     end
   end
 
-  wire table_live = (state == STATE_WORD) && (age == 2'd0);
+  wire table_live = (exp_state_reg == STATE_WORD) && (exp_age_reg == 2'd0);
   wire counting = (mode == LIGHT) || (mode == OVERLAP);
   wire [4:0] acts_total = {1'b0, acts_reg} + {1'b0, acts_prev_reg};
 
@@ -230,10 +380,40 @@ module lh_rh_formal (
   assert property (@(posedge clk) !rst_n || !(counting && table_live) || {1'b0, acts_reg} <= estimate);
 
   a_estimate_below_t :
-  assert property (@(posedge clk) !rst_n || !(table_live && word_mode != HEAVY) || estimate < {1'b0, T});
+  assert property (@(posedge clk) !rst_n || !(table_live && exp_mode_reg != HEAVY) || estimate < {1'b0, T});
 
   a_holders :
   assert property (@(posedge clk) !rst_n || (state != STATE_WORD) || holders <= 3'd1);
+
+  // mode changes
+  a_state_expected :
+  assert property (@(posedge clk) !rst_n || (state == exp_state_reg && age == exp_age_reg));
+
+  a_word_expected :
+  assert property (@(posedge clk) !rst_n || (exp_state_reg != STATE_WORD) || table_match);
+
+  a_parity_injected :
+  assert property (@(posedge clk) !rst_n || !watch_parity_err || inject_seen_reg);
+
+  // words of the watched sub-bank that stage C may check, well formed until an injection
+  wire watch_word = !inject_seen_reg && (exp_state_reg == STATE_WORD);
+
+  a_pending_seen :
+  assert property (@(posedge clk) !rst_n || !u_rh.inject_pending_reg || inject_seen_reg);
+
+  a_ram_good :
+  assert property (@(posedge clk) !rst_n || !watch_word || d_here || word_good(ram_word));
+
+  a_d_good :
+  assert property (@(posedge clk) !rst_n || !watch_word || !d_here || word_good(u_rh.d_word_reg));
+
+  a_b_good :
+  assert property (@(posedge clk) !rst_n || !watch_word || !(u_rh.b_valid_reg && u_rh.b_sb_reg == watch_index) ||
+                   u_rh.fwd_d_to_b || u_rh.fwd_e_to_b || word_good(u_rh.ram_rd_data));
+
+  a_c_good :
+  assert property (@(posedge clk) !rst_n || !watch_word || !(u_rh.c_valid_reg && u_rh.c_sb_reg == watch_index) ||
+                   !u_rh.c_check_reg || u_rh.c_fwd_reg || word_good(u_rh.c_word_reg));
 
   a_state_legal :
   assert property (@(posedge clk) !rst_n || (state != 2'd3 && age != 2'd3));
@@ -242,13 +422,13 @@ module lh_rh_formal (
   assert property (@(posedge clk) !rst_n || (state != STATE_WORD) || word_mode != 2'd3);
 
   a_fresh_light :
-  assert property (@(posedge clk) !rst_n || (state != STATE_FRESH_LIGHT) || acts_total == 5'd0);
+  assert property (@(posedge clk) !rst_n || (exp_state_reg != STATE_FRESH_LIGHT) || acts_total == 5'd0);
 
   a_aged :
-  assert property (@(posedge clk) !rst_n || (age == 2'd0) || acts_reg == 4'd0);
+  assert property (@(posedge clk) !rst_n || (exp_age_reg == 2'd0) || acts_reg == 4'd0);
 
   a_aged_twice :
-  assert property (@(posedge clk) !rst_n || (age != 2'd2) || acts_prev_reg == 4'd0);
+  assert property (@(posedge clk) !rst_n || (exp_age_reg != 2'd2) || acts_prev_reg == 4'd0);
 
   a_light_prev :
   assert property (@(posedge clk) !rst_n || (mode != LIGHT) || acts_prev_reg < T);
