@@ -22,7 +22,7 @@
 
 #define ZIPF_LINES 512
 
-/* read queue size, entries per port (PORT_CAP.RD) and age cap, reset values */
+/* read queue of 64 shared evenly by the four ports, and the reset age cap */
 #define QUEUE 64
 #define PORT_ENTRIES 16
 #define AGE_CAP 256
