@@ -188,7 +188,7 @@ module lh_rh_formal (
   end
 
   // newest view of the watched sub-bank: the stage D word, else the ram word
-  wire [WORD_W-1:0] ram_word = u_rh.u_ram.mem_reg[watch_index];
+  wire [WORD_W-1:0] ram_word = u_rh.u_ram.g_flops.mem_reg[watch_index];
   wire d_here = u_rh.d_valid_reg && (u_rh.d_sb_reg == watch_index);
   wire [WORD_W-1:0] newest = d_here ? u_rh.d_word_reg : ram_word;
   wire [1:0] state = u_rh.state_all[2*watch_index+:2];
