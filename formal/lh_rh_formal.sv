@@ -337,16 +337,22 @@ module lh_rh_formal (
     end
   endfunction
 
-  reg table_match;
-  integer y;
-
-  always @* begin
-    table_match = (word_mode == exp_mode_reg) && (spill == exp_spill_reg);
-    for (y = 0; y < ENTRIES; y = y + 1) begin
-      if (newest[y*ENTRY_W+TAG_W+:COUNT_W] != exp_count_reg[y]) table_match = 1'b0;
-      if ((exp_count_reg[y] != 0) && (newest[y*ENTRY_W+:TAG_W] != exp_tag_reg[y])) table_match = 1'b0;
+  // a word that holds the expected mode, S, counts and live tags
+  function automatic word_expected(input [WORD_W-1:0] word);
+    integer y;
+    begin
+      word_expected = (word[W_MODE+:2] == exp_mode_reg) && (word[W_S+:COUNT_W] == exp_spill_reg);
+      for (y = 0; y < ENTRIES; y = y + 1) begin
+        if (word[y*ENTRY_W+TAG_W+:COUNT_W] != exp_count_reg[y]) word_expected = 1'b0;
+        if ((exp_count_reg[y] != 0) && (word[y*ENTRY_W+:TAG_W] != exp_tag_reg[y])) word_expected = 1'b0;
+      end
     end
-  end
+  endfunction
+
+  wire table_match = word_expected(newest);
+  wire c_here = u_rh.c_valid_reg && (u_rh.c_sb_reg == watch_index);
+  wire b_here = u_rh.b_valid_reg && (u_rh.b_sb_reg == watch_index);
+  wire e_here = u_rh.e_valid_reg && (u_rh.e_sb_reg == watch_index);
 
   // count plus S of the watched row, or S when it has no entry
   reg [4:0] estimate;
@@ -391,6 +397,19 @@ module lh_rh_formal (
 
   a_word_expected :
   assert property (@(posedge clk) !rst_n || (exp_state_reg != STATE_WORD) || table_match);
+
+  // words on their way to stage C hold the expected word unless a newer one is forwarded
+  a_e_expected :
+  assert property (@(posedge clk) !rst_n || (exp_state_reg != STATE_WORD) || !e_here || d_here ||
+                   word_expected(u_rh.e_word_reg));
+
+  a_b_expected :
+  assert property (@(posedge clk) !rst_n || (exp_state_reg != STATE_WORD) || !b_here || c_here ||
+                   u_rh.fwd_d_to_b || u_rh.fwd_e_to_b || word_expected(u_rh.ram_rd_data));
+
+  a_c_expected :
+  assert property (@(posedge clk) !rst_n || (exp_state_reg != STATE_WORD) || !c_here || u_rh.c_fwd_reg ||
+                   word_expected(u_rh.c_word_reg));
 
   a_parity_injected :
   assert property (@(posedge clk) !rst_n || !watch_parity_err || inject_seen_reg);
