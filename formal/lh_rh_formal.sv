@@ -337,15 +337,36 @@ module lh_rh_formal (
     end
   endfunction
 
-  // a word that holds the expected mode, S, counts and live tags
-  function automatic word_expected(input [WORD_W-1:0] word);
+  // words compared by mode, S, counts and live tags
+  function automatic [WORD_W-1:0] word_fields(input [WORD_W-1:0] word);
     integer y;
     begin
-      word_expected = (word[W_MODE+:2] == exp_mode_reg) && (word[W_S+:COUNT_W] == exp_spill_reg);
+      word_fields = {WORD_W{1'b0}};
+      word_fields[W_MODE+:2] = word[W_MODE+:2];
+      word_fields[W_S+:COUNT_W] = word[W_S+:COUNT_W];
       for (y = 0; y < ENTRIES; y = y + 1) begin
-        if (word[y*ENTRY_W+TAG_W+:COUNT_W] != exp_count_reg[y]) word_expected = 1'b0;
-        if ((exp_count_reg[y] != 0) && (word[y*ENTRY_W+:TAG_W] != exp_tag_reg[y])) word_expected = 1'b0;
+        word_fields[y*ENTRY_W+TAG_W+:COUNT_W] = word[y*ENTRY_W+TAG_W+:COUNT_W];
+        if (word[y*ENTRY_W+TAG_W+:COUNT_W] != 0) word_fields[y*ENTRY_W+:TAG_W] = word[y*ENTRY_W+:TAG_W];
       end
+    end
+  endfunction
+
+  reg [WORD_W-1:0] exp_word;
+  integer y;
+
+  always @* begin
+    exp_word = {WORD_W{1'b0}};
+    exp_word[W_MODE+:2] = exp_mode_reg;
+    exp_word[W_S+:COUNT_W] = exp_spill_reg;
+    for (y = 0; y < ENTRIES; y = y + 1) begin
+      exp_word[y*ENTRY_W+TAG_W+:COUNT_W] = exp_count_reg[y];
+      exp_word[y*ENTRY_W+:TAG_W] = exp_tag_reg[y];
+    end
+  end
+
+  function automatic word_expected(input [WORD_W-1:0] word);
+    begin
+      word_expected = (word_fields(word) == word_fields(exp_word));
     end
   endfunction
 
