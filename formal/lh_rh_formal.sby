@@ -5,9 +5,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 16
 both: mode prove
-both: depth 8
+both: depth 16
 cover: mode cover
 cover: depth 24
 
