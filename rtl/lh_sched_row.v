@@ -32,6 +32,9 @@ module lh_sched_row #(
     input  wire                           mit_valid,
     input  wire [`LH_CMD_W-1:0]           mit_cmd,
     input  wire [1:0]                     mit_port,
+    input  wire                           pm_valid,
+    input  wire [`LH_CMD_W-1:0]           pm_cmd,
+    input  wire [RANKS-1:0]               rank_close,
     input  wire [BANKS-1:0]               bank_busy,
     input  wire [BANKS-1:0]               bank_open,
     input  wire [BANKS*`LH_ROW_W-1:0]     bank_row,
@@ -50,6 +53,7 @@ module lh_sched_row #(
     output reg  [`LH_CMD_W-1:0]           row_cmd,
     output reg                            row_mit,
     output reg  [1:0]                     row_port,
+    output reg                            pm_take,
     output wire [BANKS-1:0]               closing,
     output wire [RANKS-1:0]               rank_closing,
     output wire [BANKS-1:0]               act_allowed,
@@ -232,7 +236,8 @@ module lh_sched_row #(
       idle_close[b] = idle_expired_reg[b] & (cfg_page_policy != POLICY_OPEN) &
           ~(write_mode ? hit_wr_reg[b] : hit_rd_reg[b]) &
           (~(write_mode ? hit_rd_reg[b] : hit_wr_reg[b]) | (write_mode ? miss_wr_reg[b] : miss_rd_reg[b]));
-      want_close[b] = bank_open[b] & open_settled_reg[b] & (conflict_close[b] | ref_close[b] | bank_busy[b] | idle_close[b]);
+      want_close[b] = bank_open[b] & open_settled_reg[b] &
+          (conflict_close[b] | ref_close[b] | bank_busy[b] | idle_close[b] | rank_close[r]);
       clear_close[b] = ~bank_open[b] | (row_pre & row_to_bank[b]) | (row_preab & row_rank == r[0]) |
           (col_ap & col_to_bank[b]);
     end
@@ -344,6 +349,7 @@ module lh_sched_row #(
     row_cmd = {`LH_CMD_W{1'b0}};
     row_mit = 1'b0;
     row_port = 2'd0;
+    pm_take = 1'b0;
     chosen = 1'b0;
 
     // refresh at its bound
@@ -373,6 +379,13 @@ module lh_sched_row #(
       row_cmd = mit_cmd;
       row_mit = 1'b1;
       row_port = mit_port;
+      chosen = 1'b1;
+    end
+
+    // power-down and self-refresh entry and exit
+    if (!chosen && pm_valid) begin
+      row_cmd = pm_cmd;
+      pm_take = 1'b1;
       chosen = 1'b1;
     end
 
@@ -416,6 +429,7 @@ module lh_sched_row #(
       row_cmd = {`LH_CMD_W{1'b0}};
       row_mit = 1'b0;
       row_port = 2'd0;
+      pm_take = 1'b0;
     end
   end
 
