@@ -6,6 +6,7 @@ module lh_sched #(
     parameter BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2
 ) (
     input  wire                                clk,
+    input  wire                                queue_clk,
     input  wire                                rst_n,
     input  wire                                run,
     input  wire [5:0]                          cfg_wm_high,
@@ -54,6 +55,12 @@ module lh_sched #(
     input  wire [1:0]                          mit_port,
     input  wire [BANKS-1:0]                    bank_hold,
     input  wire [BANKS-1:0]                    bank_busy,
+    input  wire                                pm_valid,
+    input  wire [`LH_CMD_W-1:0]                pm_cmd,
+    output wire                                pm_take,
+    input  wire [RANKS-1:0]                    rank_block,
+    input  wire [RANKS-1:0]                    rank_cas_block,
+    input  wire [RANKS-1:0]                    rank_close,
     output wire [BANKS-1:0]                    act_allowed,
     output wire [BANKS-1:0]                    bank_work,
     output wire [`LH_CMD_W-1:0]                cmd0,
@@ -99,7 +106,7 @@ module lh_sched #(
   wire [`LH_WQ_IDX_W-1:0] rd_wdep_idx;
 
   lh_sched_ins u_ins (
-      .clk(clk),
+      .clk(queue_clk),
       .rst_n(rst_n),
       .run(run),
       .cfg_ins_age_cap(cfg_ins_age_cap),
@@ -157,6 +164,8 @@ module lh_sched #(
   wire [BANKS-1:0] demand_act_allowed = act_allowed & ~bank_hold;
   wire [BANKS-1:0] rank_closing_bank;
   wire [BANKS-1:0] rank_hold_bank;
+  wire [BANKS-1:0] rank_block_bank;
+  wire [BANKS-1:0] rank_cas_block_bank;
   wire [1:0] rank_hold;
   wire rank_hold_unused = ^rank_hold;
   wire [1:0] rq_rank_waiting;
@@ -169,14 +178,31 @@ module lh_sched #(
     for (r = 0; r < RANKS; r = r + 1) begin : g_rank
       assign rank_closing_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_closing[r]}};
       assign rank_hold_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_hold[r]}};
+      assign rank_block_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_block[r]}};
+      assign rank_cas_block_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_cas_block[r]}};
       assign ref_issue[r] = ((cmd0_reg[`LH_C_OP+:4] == `LH_OP_REFAB) || (cmd0_reg[`LH_C_OP+:4] == `LH_OP_REFSB)) &&
           (cmd0_reg[`LH_C_RANK] == r);
     end
   endgenerate
 
   // mitigation keeps demand column commands off its banks
-  assign rd_allowed = rd_ok & ~closing & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank & {BANKS{~rd_block}};
-  assign wr_allowed = wr_ok & ~closing & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank;
+  assign rd_allowed = rd_ok & ~closing & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank &
+      ~rank_cas_block_bank & {BANKS{~rd_block}};
+  assign wr_allowed = wr_ok & ~closing & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank & ~rank_cas_block_bank;
+
+  // a rank in power-down, self-refresh or an exit delay takes no row command but its power command
+  wire [BANKS-1:0] row_act_ok = act_ok & ~rank_block_bank;
+  wire [BANKS-1:0] row_pre_ok = pre_ok & ~rank_block_bank;
+  wire [RANKS-1:0] row_preab_ok = preab_ok & ~rank_block;
+  wire [RANKS-1:0] row_refab_ok = refab_ok & ~rank_block;
+  reg [RANKS*4-1:0] row_refsb_ok;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < RANKS; k = k + 1) begin
+      row_refsb_ok[k*4+:4] = refsb_ok[k*4+:4] & {4{~rank_block[k]}};
+    end
+  end
 
   // queues
   wire rank_prefer;
@@ -205,7 +231,7 @@ module lh_sched #(
   wire rq_aged_any;
 
   lh_sched_rq u_rq (
-      .clk(clk),
+      .clk(queue_clk),
       .rst_n(rst_n),
       .cfg_age_cap(cfg_age_cap),
       .insert(rq_insert),
@@ -269,7 +295,7 @@ module lh_sched #(
   wire merge_any;
 
   lh_sched_wq u_wq (
-      .clk(clk),
+      .clk(queue_clk),
       .rst_n(rst_n),
       .cfg_age_cap(cfg_age_cap),
       .insert(wq_insert),
@@ -373,14 +399,17 @@ module lh_sched #(
       .mit_valid(mit_valid),
       .mit_cmd(mit_cmd),
       .mit_port(mit_port),
+      .pm_valid(pm_valid),
+      .pm_cmd(pm_cmd),
+      .rank_close(rank_close),
       .bank_busy(bank_busy),
       .bank_open(bank_open),
       .bank_row(bank_row),
-      .act_ok(act_ok),
-      .pre_ok(pre_ok),
-      .preab_ok(preab_ok),
-      .refab_ok(refab_ok),
-      .refsb_ok(refsb_ok),
+      .act_ok(row_act_ok),
+      .pre_ok(row_pre_ok),
+      .preab_ok(row_preab_ok),
+      .refab_ok(row_refab_ok),
+      .refsb_ok(row_refsb_ok),
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
       .ref_pull_ok(ref_pull_ok),
@@ -391,6 +420,7 @@ module lh_sched #(
       .row_cmd(row_cmd),
       .row_mit(row_mit),
       .row_port(row_port),
+      .pm_take(pm_take),
       .closing(closing),
       .rank_closing(rank_closing),
       .act_allowed(act_allowed),
