@@ -18,6 +18,7 @@ module lh_ref (
     output wire [  `LH_RANKS-1:0] ref_sb,
     output wire [2*`LH_RANKS-1:0] ref_sb_bank,
     input  wire [  `LH_RANKS-1:0] ref_issue,
+    input  wire [  `LH_RANKS-1:0] ref_stop,
     output wire [  `LH_RANKS-1:0] window_tick
 );
 
@@ -31,14 +32,11 @@ module lh_ref (
   localparam [INDEX_W-1:0] LAST_INDEX = {INDEX_W{1'b1}};
 
   // interval scaled by the temperature rate
-  reg  [INTERVAL_W-1:0] interval_reg;
   reg  [INTERVAL_W-1:0] interval_next;
-  reg  [INTERVAL_W-1:0] timer_reg;
-  reg  [INTERVAL_W-1:0] timer_next;
-  reg                   interval_end;
   wire [INTERVAL_W-1:0] interval_base;
   wire                  sb_mode;
   wire [  WINDOW_W-1:0] window_last;
+  wire [ `LH_RANKS-1:0] interval_end;
 
   assign interval_base = cfg_ref_fgr ? cfg_t_refi2 : cfg_t_refi;
   assign sb_mode = cfg_ref_fgr && cfg_ref_sb_en;
@@ -52,32 +50,16 @@ module lh_ref (
     endcase
   end
 
-  always @(*) begin
-    interval_end = run && (timer_reg == interval_reg - 1'b1);
-    if (!run || interval_end) begin
-      timer_next = {INTERVAL_W{1'b0}};
-    end else begin
-      timer_next = timer_reg + 1'b1;
-    end
-  end
-
-  // a new rate or mode takes effect from the next interval
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      interval_reg <= {INTERVAL_W{1'b0}};
-      timer_reg    <= {INTERVAL_W{1'b0}};
-    end else begin
-      if (!run || interval_end) begin
-        interval_reg <= interval_next;
-      end
-      timer_reg <= timer_next;
-    end
-  end
-
-  // per-rank credit, bank index and window count
+  // per-rank interval, credit, bank index and window count
+  // each rank has its own interval timer, because self-refresh exit restarts the accounting of
+  // one rank while the other may still be asleep
   genvar r;
   generate
     for (r = 0; r < `LH_RANKS; r = r + 1) begin : g_rank
+      reg         [INTERVAL_W-1:0] interval_reg;
+      reg         [INTERVAL_W-1:0] timer_reg;
+      reg         [INTERVAL_W-1:0] timer_next;
+      wire                         rank_run;
       reg signed  [BALANCE_W-1:0] balance_reg;
       reg signed  [BALANCE_W-1:0] balance_next;
       reg         [  INDEX_W-1:0] sb_bank_reg;
@@ -92,24 +74,47 @@ module lh_ref (
 
       assign postpone = $signed({{(BALANCE_W - BOUND_W) {1'b0}}, cfg_ref_postpone});
       assign pullin = $signed({{(BALANCE_W - BOUND_W) {1'b0}}, cfg_ref_pullin});
+      assign rank_run = run && !ref_stop[r];
+      assign interval_end[r] = rank_run && (timer_reg == interval_reg - 1'b1);
+
+      always @(*) begin
+        if (!rank_run || interval_end[r]) begin
+          timer_next = {INTERVAL_W{1'b0}};
+        end else begin
+          timer_next = timer_reg + 1'b1;
+        end
+      end
+
+      // a new rate or mode takes effect from the next interval
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          interval_reg <= {INTERVAL_W{1'b0}};
+          timer_reg    <= {INTERVAL_W{1'b0}};
+        end else begin
+          if (!rank_run || interval_end[r]) begin
+            interval_reg <= interval_next;
+          end
+          timer_reg <= timer_next;
+        end
+      end
 
       // the fourth REFSB of a set counts as the refresh
       assign refresh_done = ref_issue[r] && (!sb_mode || (sb_bank_reg == LAST_INDEX));
 
       always @(*) begin
         balance_next = balance_reg;
-        if (!run) begin
+        if (!rank_run) begin
           balance_next = {BALANCE_W{1'b0}};
-        end else if (interval_end && !refresh_done) begin
+        end else if (interval_end[r] && !refresh_done) begin
           if (balance_reg != BALANCE_MAX) begin
             balance_next = balance_reg + 1'b1;
           end
-        end else if (!interval_end && refresh_done) begin
+        end else if (!interval_end[r] && refresh_done) begin
           balance_next = balance_reg - 1'b1;
         end
 
         sb_bank_next = sb_bank_reg;
-        if (!run) begin
+        if (!rank_run) begin
           sb_bank_next = {INDEX_W{1'b0}};
         end else if (ref_issue[r]) begin
           sb_bank_next = sb_mode ? sb_bank_reg + 1'b1 : {INDEX_W{1'b0}};
@@ -126,17 +131,17 @@ module lh_ref (
         end
       end
 
-      assign ref_due[r] = run && (balance_reg > $signed({BALANCE_W{1'b0}}));
-      assign ref_urgent[r] = run && (balance_reg >= postpone);
-      assign ref_pull_ok[r] = run && (balance_reg > -pullin);
+      assign ref_due[r] = rank_run && (balance_reg > $signed({BALANCE_W{1'b0}}));
+      assign ref_urgent[r] = rank_run && (balance_reg >= postpone);
+      assign ref_pull_ok[r] = rank_run && (balance_reg > -pullin);
       assign ref_sb[r] = sb_mode;
       assign ref_sb_bank[r*INDEX_W+:INDEX_W] = sb_mode ? sb_bank_reg : {INDEX_W{1'b0}};
 
       // a window ends after cfg_rh_window refreshes, twice that in fgr mode
-      assign window_end = run && refresh_done && (window_count_reg >= window_last);
+      assign window_end = rank_run && refresh_done && (window_count_reg >= window_last);
 
       always @(*) begin
-        if (!run || window_end) begin
+        if (!rank_run || window_end) begin
           window_count_next = {WINDOW_W{1'b0}};
         end else if (refresh_done) begin
           window_count_next = window_count_reg + 1'b1;

@@ -15,7 +15,7 @@ module lh_ref_chk (
     input logic [2*`LH_RANKS-1:0] ref_sb_bank,
     input logic [  `LH_RANKS-1:0] ref_issue,
     input logic [  `LH_RANKS-1:0] window_tick,
-    input logic                   interval_end
+    input logic [  `LH_RANKS-1:0] interval_end
 );
 
   logic reset_done;
@@ -65,12 +65,12 @@ module lh_ref_chk (
     // D - R never passes POSTPONE and R - D never passes PULLIN
     a_postpone_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     ref_urgent[r] && interval_end |->
+                     ref_urgent[r] && interval_end[r] |->
                      ref_issue[r] && (!ref_sb[r] || ref_sb_bank[2*r+:2] == 2'd3));
     a_pullin_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ref_issue[r] && (!ref_sb[r] || ref_sb_bank[2*r+:2] == 2'd3) |->
-                     ref_pull_ok[r] || interval_end);
+                     ref_pull_ok[r] || interval_end[r]);
     a_issue_needed :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ref_issue[r] |->
