@@ -87,7 +87,21 @@ module lh_csr (
     output wire [`LH_SUBCH*`LH_RANKS-1:0] mark_valid,
     output wire [4*`LH_SUBCH*`LH_RANKS-1:0] mark_device,
     output wire                      cfg_scrub_enable,
-    output wire [              23:0] cfg_scrub_interval
+    output wire [              23:0] cfg_scrub_interval,
+    input  wire [2*`LH_SUBCH*`LH_RANKS-1:0] pm_state,
+    input  wire [     `LH_SUBCH-1:0] pm_ev_pd_entry,
+    input  wire [     `LH_SUBCH-1:0] pm_ev_sr_entry,
+    input  wire [   4*`LH_SUBCH-1:0] pm_gate_enable,
+    output wire                      cfg_pd_en,
+    output wire                      cfg_sr_en,
+    output wire [              15:0] cfg_pd_idle,
+    output wire [              23:0] cfg_sr_idle,
+    output wire [               7:0] cfg_t_pd,
+    output wire [               7:0] cfg_t_xp,
+    output wire [               7:0] cfg_t_cpded,
+    output wire [               7:0] cfg_t_csl,
+    output wire [               9:0] cfg_t_xs,
+    output wire [              11:0] cfg_t_xs_dll
 );
 
   localparam SUBCH = `LH_SUBCH;
@@ -396,6 +410,38 @@ module lh_csr (
       .irq_set(rh_irq_set)
   );
 
+  // power registers
+  wire pm_hit;
+  wire pm_read_only;
+  wire pm_lockable;
+  wire [31:0] pm_rdata;
+
+  lh_csr_pm u_pm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_addr(word_addr),
+      .reg_write(write_en),
+      .reg_wdata(s_apb_pwdata),
+      .reg_hit(pm_hit),
+      .reg_read_only(pm_read_only),
+      .reg_lockable(pm_lockable),
+      .reg_rdata(pm_rdata),
+      .pm_state(pm_state),
+      .ev_pd_entry(pm_ev_pd_entry),
+      .ev_sr_entry(pm_ev_sr_entry),
+      .gate_enable(pm_gate_enable),
+      .cfg_pd_en(cfg_pd_en),
+      .cfg_sr_en(cfg_sr_en),
+      .cfg_pd_idle(cfg_pd_idle),
+      .cfg_sr_idle(cfg_sr_idle),
+      .cfg_t_pd(cfg_t_pd),
+      .cfg_t_xp(cfg_t_xp),
+      .cfg_t_cpded(cfg_t_cpded),
+      .cfg_t_csl(cfg_t_csl),
+      .cfg_t_xs(cfg_t_xs),
+      .cfg_t_xs_dll(cfg_t_xs_dll)
+  );
+
   // address decode and read data
   always @(*) begin
     read_data = 32'd0;
@@ -502,10 +548,10 @@ module lh_csr (
         read_data[19:16] = throttle_force_reg;
       end
       default: begin
-        reg_mapped = rh_hit;
-        reg_read_only = rh_read_only;
-        reg_lockable = rh_lockable;
-        read_data = rh_rdata;
+        reg_mapped = rh_hit | pm_hit;
+        reg_read_only = (rh_hit & rh_read_only) | (pm_hit & pm_read_only);
+        reg_lockable = (rh_hit & rh_lockable) | (pm_hit & pm_lockable);
+        read_data = (rh_hit ? rh_rdata : 32'd0) | (pm_hit ? pm_rdata : 32'd0);
       end
     endcase
     reg_mapped = reg_mapped || ras_mapped;

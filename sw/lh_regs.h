@@ -85,6 +85,24 @@
 #define LH_REG_LOG_LATEST_ROW 0x22Cu
 #define LH_REG_SCRUB_CTRL 0x240u
 #define LH_REG_SCRUB_INTERVAL 0x244u
+#define LH_REG_PM_CTRL 0x280u
+#define LH_REG_PM_PD_IDLE 0x284u
+#define LH_REG_PM_SR_IDLE 0x288u
+#define LH_REG_PM_STATUS 0x28Cu
+#define LH_REG_T_PD 0x290u
+#define LH_REG_T_XP 0x294u
+#define LH_REG_T_CPDED 0x298u
+#define LH_REG_T_CSL 0x29Cu
+#define LH_REG_T_XS 0x2A0u
+#define LH_REG_T_XS_DLL 0x2A4u
+#define LH_REG_PM_PD_ENTRIES 0x2C0u
+#define LH_REG_PM_SR_ENTRIES 0x2C4u
+#define LH_REG_PM_PD_CYCLES 0x2C8u
+#define LH_REG_PM_SR_CYCLES 0x2CCu
+#define LH_REG_PM_OFF_QUEUE 0x2D0u
+#define LH_REG_PM_OFF_SCHED 0x2D4u
+#define LH_REG_PM_OFF_TRACKER 0x2D8u
+#define LH_REG_PM_OFF_ECC 0x2DCu
 
 /* field helpers */
 #define LH_CTRL_ENABLE (1u << 0)
@@ -164,6 +182,16 @@
 
 #define LH_SCRUB_CTRL_ENABLE (1u << 0)
 #define LH_SCRUB_INTERVAL(v) ((v) & 0xFFFFFFu)
+
+#define LH_PM_CTRL_PD_EN (1u << 0)
+#define LH_PM_CTRL_SR_EN (1u << 1)
+#define LH_PM_PD_IDLE(v) ((v) & 0xFFFFu)
+#define LH_PM_SR_IDLE(v) ((v) & 0xFFFFFFu)
+/* state of rank r of subchannel s in PM_STATUS */
+#define LH_PM_STATE_OF(value, s, r) (((value) >> (4 * (s) + 2 * (r))) & 0x3u)
+#define LH_PM_STATE_ACTIVE 0u
+#define LH_PM_STATE_PD 1u
+#define LH_PM_STATE_SR 2u
 
 #define LH_VERSION_VALUE 0x00010000u
 

@@ -220,7 +220,21 @@ module tb_lh_csr;
     .mark_valid(mark_valid),
     .mark_device(mark_device),
     .cfg_scrub_enable(cfg_scrub_enable),
-    .cfg_scrub_interval(cfg_scrub_interval)
+    .cfg_scrub_interval(cfg_scrub_interval),
+    .pm_state('0),
+    .pm_ev_pd_entry('0),
+    .pm_ev_sr_entry('0),
+    .pm_gate_enable('1),
+    .cfg_pd_en(),
+    .cfg_sr_en(),
+    .cfg_pd_idle(),
+    .cfg_sr_idle(),
+    .cfg_t_pd(),
+    .cfg_t_xp(),
+    .cfg_t_cpded(),
+    .cfg_t_csl(),
+    .cfg_t_xs(),
+    .cfg_t_xs_dll()
   );
 
   always @(posedge clk) begin
