@@ -8,8 +8,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 RTL_FULL := $(patsubst rtl/%,$(RTLDIR)/%,$(shell grep -v "^#" rtl/lh_top.f))
-# units that are built and unit-tested but not yet instantiated in lh_top, linted on their own
-RTL_UNITS := lh_pm lh_csr_pm
+# units that are built and unit-tested but not yet instantiated in lh_top, linted on their own (none at present)
+RTL_UNITS :=
 RTL_DEFINES_REDUCED := +define+LH_REDUCED
 
 # testbench build: timing, assertions, random initial state

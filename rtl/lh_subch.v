@@ -3,6 +3,7 @@
 module lh_subch (
     input  wire                                clk,
     input  wire                                rst_n,
+    input  wire                                cg_test_en,
     input  wire [7:0]                          cfg_t_rcd,
     input  wire [7:0]                          cfg_t_rp,
     input  wire [7:0]                          cfg_t_ras,
@@ -48,6 +49,16 @@ module lh_subch (
     input  wire                                rh_fail_closed,
     input  wire                                rh_clear_all,
     input  wire                                rh_inject_parity,
+    input  wire                                cfg_pd_en,
+    input  wire                                cfg_sr_en,
+    input  wire [15:0]                         cfg_pd_idle,
+    input  wire [23:0]                         cfg_sr_idle,
+    input  wire [7:0]                          cfg_t_pd,
+    input  wire [7:0]                          cfg_t_xp,
+    input  wire [7:0]                          cfg_t_cpded,
+    input  wire [7:0]                          cfg_t_csl,
+    input  wire [9:0]                          cfg_t_xs,
+    input  wire [11:0]                         cfg_t_xs_dll,
     input  wire [1:0]                          rate,
     input  wire [`LH_PORTS-1:0]                rd_voq_valid,
     input  wire [`LH_PORTS*`LH_RQ_W-1:0]       rd_voq_req,
@@ -93,16 +104,69 @@ module lh_subch (
     output wire                                ecc_event_valid,
     output wire [`LH_EV_W-1:0]                 ecc_event,
     input  wire                                scrub_run,
-    input  wire                                scrub_pause,
     input  wire                                cfg_scrub_enable,
     input  wire [23:0]                         cfg_scrub_interval,
     input  wire                                cfg_map_two_ranks,
-    output wire                                scrub_pass_event
+    output wire                                scrub_pass_event,
+    output wire [2*`LH_RANKS-1:0]              rank_state,
+    output wire                                ev_pd_entry,
+    output wire                                ev_sr_entry,
+    output wire [3:0]                          gate_enable
 );
 
   localparam RANKS = `LH_RANKS;
   localparam BANKS = `LH_RANKS * `LH_BANKS;
   localparam BANK_IDX_W = ((`LH_RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2;
+
+  // clock-gate groups
+  localparam GROUP_QUEUE = 0;
+  localparam GROUP_SCHED = 1;
+  localparam GROUP_TRACKER = 2;
+  localparam GROUP_ECC = 3;
+
+  wire queue_clk;
+  wire sched_clk;
+  wire tracker_clk;
+  wire ecc_clk;
+
+  lh_clock_gate u_gate_queue (
+      .clk(clk),
+      .enable(gate_enable[GROUP_QUEUE]),
+      .test_en(cg_test_en),
+      .gclk(queue_clk)
+  );
+
+  lh_clock_gate u_gate_sched (
+      .clk(clk),
+      .enable(gate_enable[GROUP_SCHED]),
+      .test_en(cg_test_en),
+      .gclk(sched_clk)
+  );
+
+  lh_clock_gate u_gate_tracker (
+      .clk(clk),
+      .enable(gate_enable[GROUP_TRACKER]),
+      .test_en(cg_test_en),
+      .gclk(tracker_clk)
+  );
+
+  lh_clock_gate u_gate_ecc (
+      .clk(clk),
+      .enable(gate_enable[GROUP_ECC]),
+      .test_en(cg_test_en),
+      .gclk(ecc_clk)
+  );
+
+  // power manager outputs
+  wire pm_valid;
+  wire [`LH_CMD_W-1:0] pm_cmd;
+  wire pm_take;
+  wire [RANKS-1:0] rank_block;
+  wire [RANKS-1:0] rank_cas_block;
+  wire [RANKS-1:0] rank_close;
+  wire [RANKS-1:0] ref_stop;
+  wire scrub_pause;
+  wire tracker_lost;
 
   // bank timing
   wire [`LH_CMD_W-1:0] cmd0;
@@ -119,7 +183,7 @@ module lh_subch (
   wire [RANKS*4-1:0] refsb_ok;
 
   lh_bank u_bank (
-      .clk(clk),
+      .clk(sched_clk),
       .rst_n(rst_n),
       .cfg_t_rcd(cfg_t_rcd),
       .cfg_t_rp(cfg_t_rp),
@@ -178,6 +242,7 @@ module lh_subch (
       .ref_sb(ref_sb),
       .ref_sb_bank(ref_sb_bank),
       .ref_issue(ref_issue),
+      .ref_stop(ref_stop),
       .window_tick(window_tick)
   );
 
@@ -209,7 +274,8 @@ module lh_subch (
   wire scrub_idle;
 
   lh_sched u_sched (
-      .clk(clk),
+      .clk(sched_clk),
+      .queue_clk(queue_clk),
       .rst_n(rst_n),
       .run(init_done),
       .cfg_wm_high(cfg_wm_high),
@@ -258,6 +324,12 @@ module lh_subch (
       .mit_port(mit_port),
       .bank_hold(bank_hold),
       .bank_busy(bank_busy),
+      .pm_valid(pm_valid),
+      .pm_cmd(pm_cmd),
+      .pm_take(pm_take),
+      .rank_block(rank_block),
+      .rank_cas_block(rank_cas_block),
+      .rank_close(rank_close),
       .act_allowed(act_allowed),
       .bank_work(bank_work),
       .cmd0(cmd0),
@@ -338,7 +410,7 @@ module lh_subch (
   wire mit_idle;
 
   lh_rh u_rh (
-      .clk(clk),
+      .clk(tracker_clk),
       .rst_n(rst_n),
       .cfg_row_bits(cfg_map_row_bits),
       .cfg_rh_t(cfg_rh_t),
@@ -347,7 +419,7 @@ module lh_subch (
       .cfg_rh_seed(cfg_rh_seed),
       .lfsr_load(rh_lfsr_load),
       .fail_closed(rh_fail_closed),
-      .clear_all(rh_clear_all),
+      .clear_all(rh_clear_all | tracker_lost),
       .window_tick(window_tick),
       .inject_parity(rh_inject_parity),
       .act_valid(cmd0[`LH_C_OP+:4] == `LH_OP_ACT),
@@ -368,7 +440,7 @@ module lh_subch (
   );
 
   lh_mit u_mit (
-      .clk(clk),
+      .clk(sched_clk),
       .rst_n(rst_n),
       .cfg_row_bits(cfg_map_row_bits),
       .cfg_radius(cfg_rh_radius),
@@ -435,7 +507,7 @@ module lh_subch (
   );
 
   lh_ecc u_ecc (
-      .clk(clk),
+      .clk(ecc_clk),
       .rst_n(rst_n),
       .cfg_lat_rl(cfg_lat_rl),
       .cmd1(cmd1),
@@ -492,6 +564,158 @@ module lh_subch (
       .scrub_outcome(scrub_ret_outcome),
       .pass_event(scrub_pass_event),
       .idle(scrub_idle)
+  );
+
+  // power manager inputs
+  wire [3:0] row_op = cmd0[`LH_C_OP+:4];
+  wire [3:0] col_op = cmd1[`LH_C_OP+:4];
+  wire row_act = (row_op == `LH_OP_ACT);
+  wire col_read = (col_op == `LH_OP_RD) || (col_op == `LH_OP_RDA);
+  wire [RANKS-1:0] act_rank;
+  wire [RANKS-1:0] rank_work;
+  wire [RANKS-1:0] mit_work;
+
+  // an ACT is counted by the tracker for three cycles after the issue register, and its trigger
+  // can still give the rank mitigation work
+  localparam ACT_STAGES = 3;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < RANKS; gr = gr + 1) begin : g_rank
+      reg [ACT_STAGES-1:0] act_stage_reg;
+
+      assign act_rank[gr] = row_act && (cmd0[`LH_C_RANK] == gr[0]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          act_stage_reg <= {ACT_STAGES{1'b0}};
+        end else begin
+          act_stage_reg <= {act_stage_reg[ACT_STAGES-2:0], act_rank[gr]};
+        end
+      end
+
+      assign rank_work[gr] = |bank_work[gr*`LH_BANKS+:`LH_BANKS];
+      assign mit_work[gr] = |bank_busy[gr*`LH_BANKS+:`LH_BANKS] | act_rank[gr] | |act_stage_reg;
+    end
+  endgenerate
+
+  // scheduler settle time
+  // every bank and rank timer is loaded by a command and runs at most 1,023 cycles (T_RFC1 at
+  // its largest), so the scheduler group stays clocked that long after its last command
+  localparam SETTLE_W = 10;
+
+  wire cmd_any = (row_op != `LH_OP_NOP) || (col_op != `LH_OP_NOP);
+  reg [SETTLE_W-1:0] settle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_reg <= {SETTLE_W{1'b0}};
+    end else if (cmd_any) begin
+      settle_reg <= {SETTLE_W{1'b1}};
+    end else if (settle_reg != {SETTLE_W{1'b0}}) begin
+      settle_reg <= settle_reg - 1'b1;
+    end
+  end
+
+  // ecc settle time, a read until its data has been decoded, a write line until it is encoded
+  localparam ECC_SETTLE_W = 7;
+  localparam [ECC_SETTLE_W-1:0] ECC_TAIL = 7'd8;
+
+  wire ecc_input = wr_line_valid | col_read | m_phy_rdata_valid | rd_valid;
+  reg [ECC_SETTLE_W-1:0] ecc_settle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_settle_reg <= {ECC_SETTLE_W{1'b0}};
+    end else if (col_read) begin
+      ecc_settle_reg <= {1'b0, cfg_lat_rl} + ECC_TAIL;
+    end else if (ecc_input && (ecc_settle_reg < ECC_TAIL)) begin
+      ecc_settle_reg <= ECC_TAIL;
+    end else if (ecc_settle_reg != {ECC_SETTLE_W{1'b0}}) begin
+      ecc_settle_reg <= ecc_settle_reg - 1'b1;
+    end
+  end
+
+  // group busy and input terms
+  wire [3:0] group_busy;
+  wire [3:0] group_input;
+  wire [3:0] group_active = group_busy | group_input;
+
+  assign group_busy[GROUP_QUEUE] = ~sched_idle;
+  assign group_input[GROUP_QUEUE] = |rd_voq_valid | |wr_voq_valid | |wr_data_valid | scrub_rd_valid |
+      scrub_wr_valid | merge_valid;
+
+  assign group_busy[GROUP_SCHED] = cmd_any | |bank_open | (settle_reg != {SETTLE_W{1'b0}}) | ~mit_idle |
+      ~sched_idle;
+  assign group_input[GROUP_SCHED] = trig_valid | |((ref_due | ref_pull_ok) & ~rank_block);
+
+  assign group_busy[GROUP_TRACKER] = ~rh_idle;
+  assign group_input[GROUP_TRACKER] = row_act | rh_clear_all | tracker_lost | rh_lfsr_load | |window_tick |
+      rh_inject_parity;
+
+  assign group_busy[GROUP_ECC] = (ecc_settle_reg != {ECC_SETTLE_W{1'b0}});
+  assign group_input[GROUP_ECC] = ecc_input;
+
+  // each group stays clocked for a few cycles after its last work, which flushes event pulses
+  // and the short pipelines behind a queue or tracker stage
+  localparam [3:0] TAIL = 4'd8;
+
+  wire [3:0] group_hold;
+
+  genvar gg;
+  generate
+    for (gg = 0; gg < 4; gg = gg + 1) begin : g_group
+      reg [3:0] tail_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          tail_reg <= TAIL;
+        end else if (group_active[gg]) begin
+          tail_reg <= TAIL;
+        end else if (tail_reg != 4'd0) begin
+          tail_reg <= tail_reg - 1'b1;
+        end
+      end
+
+      assign group_hold[gg] = (tail_reg != 4'd0);
+    end
+  endgenerate
+
+  lh_pm u_pm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(init_done),
+      .cfg_pd_en(cfg_pd_en),
+      .cfg_sr_en(cfg_sr_en),
+      .cfg_pd_idle(cfg_pd_idle),
+      .cfg_sr_idle(cfg_sr_idle),
+      .cfg_t_pd(cfg_t_pd),
+      .cfg_t_xp(cfg_t_xp),
+      .cfg_t_cpded(cfg_t_cpded),
+      .cfg_t_csl(cfg_t_csl),
+      .cfg_t_xs(cfg_t_xs),
+      .cfg_t_xs_dll(cfg_t_xs_dll),
+      .rank_work(rank_work),
+      .mit_work(mit_work),
+      .ref_due(ref_due),
+      .rank_ready(refab_ok),
+      .cmd0(cmd0),
+      .cmd1(cmd1),
+      .pm_take(pm_take),
+      .group_busy(group_busy | group_hold),
+      .group_input(group_input),
+      .pm_valid(pm_valid),
+      .pm_cmd(pm_cmd),
+      .rank_block(rank_block),
+      .rank_cas_block(rank_cas_block),
+      .rank_close(rank_close),
+      .ref_stop(ref_stop),
+      .scrub_pause(scrub_pause),
+      .tracker_lost(tracker_lost),
+      .gate_enable(gate_enable),
+      .rank_state(rank_state),
+      .ev_pd_entry(ev_pd_entry),
+      .ev_sr_entry(ev_sr_entry)
   );
 
   assign m_phy_cmd0 = cmd0;

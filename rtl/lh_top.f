@@ -8,7 +8,9 @@ rtl/lh_axi_wq.v
 rtl/lh_axi_wr.v
 rtl/lh_bank.v
 rtl/lh_bank_timer.v
+rtl/lh_clock_gate.v
 rtl/lh_csr.v
+rtl/lh_csr_pm.v
 rtl/lh_csr_rh.v
 rtl/lh_csr_ras.v
 rtl/lh_ecc.v
@@ -19,6 +21,7 @@ rtl/lh_map.v
 rtl/lh_map_check.v
 rtl/lh_mit.v
 rtl/lh_phy.v
+rtl/lh_pm.v
 rtl/lh_ram_1r1w.v
 rtl/lh_ref.v
 rtl/lh_rh.v

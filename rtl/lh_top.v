@@ -429,6 +429,22 @@ module lh_top (
   wire [SUBCH-1:0]                scrub_run;
   wire [SUBCH-1:0]                scrub_pass_event;
 
+  // power manager configuration and state
+  wire                          cfg_pd_en;
+  wire                          cfg_sr_en;
+  wire [15:0]                   cfg_pd_idle;
+  wire [23:0]                   cfg_sr_idle;
+  wire [7:0]                    cfg_t_pd;
+  wire [7:0]                    cfg_t_xp;
+  wire [7:0]                    cfg_t_cpded;
+  wire [7:0]                    cfg_t_csl;
+  wire [9:0]                    cfg_t_xs;
+  wire [11:0]                   cfg_t_xs_dll;
+  wire [2*SUBCH*`LH_RANKS-1:0]  pm_state;
+  wire [SUBCH-1:0]              pm_ev_pd_entry;
+  wire [SUBCH-1:0]              pm_ev_sr_entry;
+  wire [4*SUBCH-1:0]            pm_gate_enable;
+
   // phy ports packed by subchannel
   wire [SUBCH*`LH_CMD_W-1:0]   phy_cmd0;
   wire [SUBCH*`LH_CMD_W-1:0]   phy_cmd1;
@@ -508,6 +524,20 @@ module lh_top (
       .mark_device      (mark_device),
       .cfg_scrub_enable (cfg_scrub_enable),
       .cfg_scrub_interval(cfg_scrub_interval),
+      .pm_state         (pm_state),
+      .pm_ev_pd_entry   (pm_ev_pd_entry),
+      .pm_ev_sr_entry   (pm_ev_sr_entry),
+      .pm_gate_enable   (pm_gate_enable),
+      .cfg_pd_en        (cfg_pd_en),
+      .cfg_sr_en        (cfg_sr_en),
+      .cfg_pd_idle      (cfg_pd_idle),
+      .cfg_sr_idle      (cfg_sr_idle),
+      .cfg_t_pd         (cfg_t_pd),
+      .cfg_t_xp         (cfg_t_xp),
+      .cfg_t_cpded      (cfg_t_cpded),
+      .cfg_t_csl        (cfg_t_csl),
+      .cfg_t_xs         (cfg_t_xs),
+      .cfg_t_xs_dll     (cfg_t_xs_dll),
       .ctrl_enable      (ctrl_enable),
       .apply_pending    (apply_pending),
       .cfg_map_row_bits    (cfg_map_row_bits),
@@ -679,6 +709,7 @@ module lh_top (
       lh_subch u_subch (
           .clk              (clk),
           .rst_n            (rst_n),
+          .cg_test_en       (cg_test_en),
           .cfg_t_rcd           (cfg_t_rcd),
           .cfg_t_rp            (cfg_t_rp),
           .cfg_t_ras           (cfg_t_ras),
@@ -724,6 +755,16 @@ module lh_top (
           .rh_fail_closed      (rh_fail_closed),
           .rh_clear_all        (rh_clear_all),
           .rh_inject_parity    (rh_inject_parity[sub]),
+          .cfg_pd_en           (cfg_pd_en),
+          .cfg_sr_en           (cfg_sr_en),
+          .cfg_pd_idle         (cfg_pd_idle),
+          .cfg_sr_idle         (cfg_sr_idle),
+          .cfg_t_pd            (cfg_t_pd),
+          .cfg_t_xp            (cfg_t_xp),
+          .cfg_t_cpded         (cfg_t_cpded),
+          .cfg_t_csl           (cfg_t_csl),
+          .cfg_t_xs            (cfg_t_xs),
+          .cfg_t_xs_dll        (cfg_t_xs_dll),
           .rate             (rate),
           .rd_voq_valid     (sub_rd_voq_valid[sub*PORTS+:PORTS]),
           .rd_voq_req       (sub_rd_voq_req[sub*PORTS*RQ_W+:PORTS*RQ_W]),
@@ -769,11 +810,14 @@ module lh_top (
           .ecc_event_valid  (ecc_event_valid[sub]),
           .ecc_event        (ecc_event[sub*`LH_EV_W+:`LH_EV_W]),
           .scrub_run        (scrub_run[sub]),
-          .scrub_pause      (1'b0),
           .cfg_scrub_enable (cfg_scrub_enable),
           .cfg_scrub_interval(cfg_scrub_interval),
           .cfg_map_two_ranks(cfg_map_two_ranks),
-          .scrub_pass_event (scrub_pass_event[sub])
+          .scrub_pass_event (scrub_pass_event[sub]),
+          .rank_state       (pm_state[sub*2*`LH_RANKS+:2*`LH_RANKS]),
+          .ev_pd_entry      (pm_ev_pd_entry[sub]),
+          .ev_sr_entry      (pm_ev_sr_entry[sub]),
+          .gate_enable      (pm_gate_enable[sub*4+:4])
       );
     end
   endgenerate

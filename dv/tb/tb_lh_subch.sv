@@ -139,6 +139,7 @@ module tb_lh_subch;
   lh_subch dut (
       .clk(clk),
       .rst_n(rst_n),
+      .cg_test_en(1'b0),
       .cfg_t_rcd(cfg_t_rcd),
       .cfg_t_rp(cfg_t_rp),
       .cfg_t_ras(cfg_t_ras),
@@ -185,6 +186,16 @@ module tb_lh_subch;
       .rh_fail_closed(1'b0),
       .rh_clear_all(1'b0),
       .rh_inject_parity(1'b0),
+      .cfg_pd_en(1'b0),
+      .cfg_sr_en(1'b0),
+      .cfg_pd_idle(16'd256),
+      .cfg_sr_idle(24'd16384),
+      .cfg_t_pd(8'd3),
+      .cfg_t_xp(8'd3),
+      .cfg_t_cpded(8'd2),
+      .cfg_t_csl(8'd4),
+      .cfg_t_xs(10'd98),
+      .cfg_t_xs_dll(12'd256),
       .rd_voq_valid(rd_voq_valid),
       .rd_voq_req(rd_voq_req),
       .rd_voq_ready(rd_voq_ready),
@@ -220,11 +231,14 @@ module tb_lh_subch;
       .ecc_event_valid(ecc_event_valid),
       .ecc_event(ecc_event),
       .scrub_run(scrub_on),
-      .scrub_pause(1'b0),
       .cfg_scrub_enable(scrub_on),
       .cfg_scrub_interval(scrub_interval),
       .cfg_map_two_ranks(RANKS > 1),
-      .scrub_pass_event(scrub_pass_event)
+      .scrub_pass_event(scrub_pass_event),
+      .rank_state(),
+      .ev_pd_entry(),
+      .ev_sr_entry(),
+      .gate_enable()
   );
 
   lh_ddr5_model #(
