@@ -20,6 +20,9 @@ $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
 	dv/tb/tb_lh_top_ecc.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
 
+# idle clock gating against the target of 95% gated cycles per group
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_idle.sv
+
 # vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
 define vtest_shared
 TESTS += $(1)
@@ -54,3 +57,6 @@ $(eval $(call vtest,top_reduced,tb_lh_top,$(TOP_SRC),+mode=random,+define+LH_RED
 
 $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES),\
 	$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))
+
+# idle period after traffic, full build only
+$(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))

@@ -671,6 +671,7 @@ module tb_lh_top;
 
 `include "tb_lh_top_rh.sv"
 `include "tb_lh_top_ecc.sv"
+`include "tb_lh_top_idle.sv"
 
   // traffic modes
   task automatic run_smoke();
@@ -1375,6 +1376,7 @@ module tb_lh_top;
       "rh_word_parity": run_rh_word_parity();
       "rh_meter": run_rh_meter();
       "rh_telemetry": run_rh_telemetry();
+      "pm_idle": run_pm_idle();
       default: begin
         errors++;
         $display("ERROR unknown mode %s", mode);
