@@ -231,8 +231,9 @@ Row pick
 
 Row priority is: refresh at its postponement bound, precharges of banks with
 mitigation work, mitigation activates, precharges and activates for demand
-entries in column priority order, refresh pull-in when idle. Power-down and self-refresh commands will join this picker
-as further requesters. Readiness vectors are registered, so readiness is ANDed with masks
+entries in column priority order, refresh pull-in when idle. The power command
+of ``lh_pm`` goes after the mitigation activates and ahead of demand precharges
+(see `Power manager (lh_pm)`_). Readiness vectors are registered, so readiness is ANDed with masks
 decoded from the issue register. A bank is closed in two steps: a registered
 closing bit masks CAS readiness to the bank first, and the PRE issues no
 earlier than the next cycle. A bank with mitigation work skips the closing bit
@@ -468,7 +469,14 @@ the cycle after ``quiescent`` is seen high with an apply pending, and the
 active outputs change in the cycle after that.
 
 ``lh_csr`` instantiates ``lh_csr_ras``, which decodes the offsets 0x200 to
-0x27F by itself. Its read data is ORed into the APB read data, and its mapped
+0x27F by itself, and ``lh_csr_pm`` beside ``lh_csr_rh``, which answer for the
+offsets that ``lh_csr`` does not decode. Their hit, read-only and lockable
+flags and their read data, each qualified by its own hit, are ORed into those
+of ``lh_csr``, and both take the qualified write strobe, so the lock and
+PSLVERR rules are applied once in ``lh_csr``. The power ports of ``lh_csr``
+are ``pm_state``, ``pm_ev_pd_entry``, ``pm_ev_sr_entry`` and
+``pm_gate_enable`` (the inputs of ``lh_csr_pm``) and the ``cfg_`` outputs of
+``lh_csr_pm``. Its read data is ORed into the APB read data, and its mapped
 and write-error flags into those of ``lh_csr``. Its four interrupt pulses set
 ``IRQ_STATUS`` bits 12 to 15.
 
@@ -592,11 +600,16 @@ ecc_mark_device          in     RANKS x 4
 ecc_event_valid          out    1           ECC event record
 ecc_event                out    39
 scrub_run                in     1           the scrub may request lines
-scrub_pause              in     1           power-down or self-refresh (tied low)
 cfg_scrub_enable         in     1
 cfg_scrub_interval       in     24
 cfg_map_two_ranks        in     1           active map
 scrub_pass_event         out    1           a scrub pass completed
+cg_test_en               in     1           opens the four clock gates
+cfg_pd_en .. t_xs_dll    in     -           power configuration, as ``lh_pm``
+rank_state               out    2 x RANKS   ``rank_state`` of ``lh_pm``
+ev_pd_entry              out    1           a PDE is on ``m_phy_cmd0``
+ev_sr_entry              out    1           an SRE is on ``m_phy_cmd0``
+gate_enable              out    4           enables of the four groups
 =======================  =====  ==========  ========================================
 
 The command words on ``m_phy_cmd0`` and ``m_phy_cmd1`` come straight from the
@@ -625,11 +638,14 @@ ref_pull_ok            out    RANKS       a pull-in is allowed (R - D below PULL
 ref_sb                 out    RANKS       the next refresh command is REFSB
 ref_sb_bank            out    RANKS x 2   its bank index
 ref_issue              in     RANKS       the scheduler issued that rank's command
+ref_stop               in     RANKS       the rank is in self-refresh
 window_tick            out    RANKS       one pulse per full refresh sweep
 =====================  =====  ==========  ===========================================
 
 A REFSB issue advances the bank index, and the fourth of a set counts as one
-refresh. The scheduler issues a refresh when ``ref_due`` is set and the banks
+refresh. Each rank has its own interval timer. While ``ref_stop`` of a rank is
+high, its timer, balance, bank index and window count are held at zero, and
+they start again in the cycle in which it falls, as they do at ``run``. The scheduler issues a refresh when ``ref_due`` is set and the banks
 are ready, takes it ahead of demand when ``ref_urgent`` is set, and may issue
 one when only ``ref_pull_ok`` is set and the rank has no queued work.
 
@@ -942,8 +958,8 @@ many refreshes in normal mode and twice as many in fine-granularity mode.
 Power manager (lh_pm)
 ---------------------
 
-One ``lh_pm`` per subchannel holds the power state of each rank, the idle
-counts and the timers of the power commands. It asks the row picker for PDE,
+One ``lh_pm`` per subchannel, placed in ``lh_subch``, holds the power state
+of each rank, the idle counts and the timers of the power commands. It asks the row picker for PDE,
 PDX, SRE and SRX like a further requester, and it forms the clock-gate enables
 of the subchannel. ``lh_csr_pm`` holds the power registers and counters.
 
@@ -1052,7 +1068,8 @@ scheduler   pickers, issue register,    a command in the issue      a trigger, `
             ``lh_bank``, ``lh_mit``     register, an open bank, a   ``ref_pull_ok`` of a rank
                                         bank or rank timer          not in ``rank_block``,
                                         running, a mitigation       ``pm_valid``
-                                        entry or ACT in flight
+                                        entry or ACT in flight, a
+                                        queue entry
 tracker     ``lh_rh`` and its RAM       an ACT in stages A to D     an ACT in the issue
                                                                     register, a clear, a seed
                                                                     load, a window tick, a
@@ -1065,6 +1082,47 @@ ECC         ``lh_ecc``,                 an encoded burst or a       a merged wri
 ``lh_ref``, ``lh_pm``, the register blocks and the synchronizers are never
 gated. The refresh interval counts must run in every state, and the registers
 must answer APB in every state.
+
+The busy terms are formed in ``lh_subch`` from signals that the units already
+export, as follows.
+
+==========  ==================================================================
+group       busy in ``lh_subch``
+==========  ==================================================================
+queue       ``idle`` of ``lh_sched`` is low (either queue holds an entry)
+scheduler   a command in ``cmd0`` or ``cmd1``, an open bank, ``lh_mit`` not
+            idle, a queue entry, or a command in the last 1,023 cycles
+tracker     ``idle`` of ``lh_rh`` is low
+ECC         RL + 8 cycles after an RD or RDA in ``cmd1``, 8 cycles after any
+            other input of the group
+==========  ==================================================================
+
+Every timer of ``lh_bank`` is loaded by a command and none runs longer than
+``T_RFC1`` at its largest value (1,023 cycles), so the count of 1,023 cycles
+after the last command stands for the timers and the ACT stages of
+``lh_mit`` without a busy output from either unit. Each group also stays
+enabled for 8 cycles after its last cycle with a busy or input term. This
+clears the registered pulses at the group's outputs and the stage E copy of
+the tracker, which outlive the busy terms by a cycle or two.
+
+``lh_phy`` is not gated. Its write data delay and read tag pipe sit in the
+same module as the registered init done and the PHY read error rule, which
+must see every cycle, and splitting the module is not done yet.
+
+The power manager's ``rank_work`` is ``bank_work`` ORed over the banks of the
+rank. Its ``mit_work`` is ``bank_busy`` ORed over the same banks, together
+with an ACT of the rank in ``cmd0`` and in each of the three cycles after it,
+in which the tracker can still raise a trigger for it. ``rank_ready`` is
+``refab_ok`` of ``lh_bank``. ``lh_rh`` takes ``tracker_lost`` ORed into its
+``clear_all``, and ``lh_scrub`` takes ``scrub_pause`` as ``pause``.
+
+The scheduler removes ranks in ``rank_block`` from every row command other
+than the power command by masking ``act_ok``, ``pre_ok``, ``preab_ok``,
+``refab_ok`` and ``refsb_ok`` of those ranks before the row picker, so the
+mitigation offer, which follows ``act_allowed``, is held back as well. Ranks
+in ``rank_cas_block`` are removed from the column readiness of both queues.
+``rank_close`` joins the reasons for which the row picker sets the closing
+bit of an open bank, under every page policy.
 
 Reset of a gated subchannel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1127,7 +1185,7 @@ of ``lh_csr_rh`` (``reg_addr``, ``reg_write``, ``reg_wdata``, ``reg_hit``,
 ``ev_pd_entry``, ``ev_sr_entry`` (one bit per subchannel) and ``gate_enable``
 (four bits per subchannel). Its outputs are the ``cfg_`` ports of ``lh_pm`` by
 the same names. It holds no interrupt.
-=======
+
 RAM tiles
 ---------
 
@@ -1203,44 +1261,10 @@ count of the build.
 Units not yet built
 -------------------
 
-``lh_pm`` and ``lh_csr_pm`` are built and tested as units but are not
-instantiated yet, so the block issues no power command and gates no clock.
-Until they are, the scrub's ``pause`` input is tied low, so the scrub does not
-pause in power-down or self-refresh. The wiring that follows is listed below.
-
-* Row picker: ``lh_sched_row`` takes ``pm_cmd`` while ``pm_valid`` is high,
-  after a refresh at its bound, its precharge-all and mitigation, and ahead of
-  demand precharges, due refresh, demand activates and pull-in. It returns
-  ``pm_take`` from the same choice and puts a taken command into the issue
-  register like any other. Ranks in ``rank_block`` are removed from every
-  other row command (ACT, PRE, PREAB, refresh, mitigation ACT, pull-in), and
-  the column picker removes ranks in ``rank_cas_block``. ``rank_close`` joins
-  ``bank_busy`` among the reasons to close the banks of the rank, under every
-  page policy.
-* Inputs of ``lh_pm``: ``rank_work`` is ``bank_work`` ORed over the banks of
-  the rank, ``mit_work`` is the OR over the same banks of the non-empty queues
-  of ``lh_mit`` and the ACTs in its record, ``ref_due`` comes from ``lh_ref``,
-  ``rank_ready`` is ``refab_ok`` of ``lh_bank``, ``cmd0`` and ``cmd1`` are the
-  issue register and ``run`` is the registered init done.
-* ``lh_ref`` takes ``ref_stop`` per rank. While it is high the balance and the
-  window count of the rank are held at zero and its interval timer does not
-  run. They restart in the cycle in which it falls, which is the cycle of the
-  SRX, as they start at init done.
-* ``lh_rh`` of the subchannel takes ``tracker_lost`` ORed into its
-  ``clear_all``, and ``lh_scrub`` takes ``scrub_pause`` as ``pause``.
-* Gate groups: ``lh_subch`` places four ``lh_clock_gate`` instances with the
-  enables of its ``lh_pm`` and ``cg_test_en``, forms each group's busy and
-  input terms as in the group table above, and moves the flops of each group
-  to its gated clock. The lint waiver for the unused ``cg_test_en`` then goes.
-* Registers: ``lh_csr`` instantiates ``lh_csr_pm`` beside ``lh_csr_rh``, gives
-  it the word address, the qualified write strobe and the write data, and ORs
-  in its read data and its mapped, read-only and lockable flags.
-  ``sw/lh_regs.h`` gains the power group.
-* DDR5 model: the device model checks the power timing of the interface
-  specification in nCK (tPD, tCPDED, tXP, tCSL, tXS, tXS_DLL), the precharge
-  and refresh state at PDE as it already does at SRE, and the refresh
-  accounting restarted at SRX as it already does. The disturbance oracle needs
-  a rule across self-refresh, where the DRAM refreshes rows in an order that
-  the controller does not see, and the safe rule keeps every victim's count.
-  Top-level tests then cover entry, exit, reset in each state and the idle
-  target of the requirements, which the ``PM_OFF_`` counters measure.
+The device model of the testbench does not yet check the power timing of the
+interface specification in nCK (tPD, tCPDED, tXP, tCSL, tXS, tXS_DLL) or the
+precharge and refresh state at PDE as it does at SRE. The disturbance oracle
+needs a rule across self-refresh, where the DRAM refreshes rows in an order
+that the controller does not see, and the safe rule keeps every victim's
+count. Top-level tests of entry, exit and reset in each power state are not
+written yet. The idle target is measured by the top-level mode ``pm_idle``.

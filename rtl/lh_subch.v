@@ -656,8 +656,8 @@ module lh_subch (
   assign group_busy[GROUP_ECC] = (ecc_settle_reg != {ECC_SETTLE_W{1'b0}});
   assign group_input[GROUP_ECC] = ecc_input;
 
-  // each group stays clocked for a few cycles after its last work, which flushes event pulses
-  // and the short pipelines behind a queue or tracker stage
+  // each group stays clocked for 8 cycles after its last work, which clears the registered
+  // pulses at its outputs and the stage E copy of the tracker
   localparam [3:0] TAIL = 4'd8;
 
   wire [3:0] group_hold;
