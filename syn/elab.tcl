@@ -6,11 +6,13 @@ yosys "read_slang -Irtl $defs --top lh_top [join $files " "]"
 yosys "hierarchy -check -top lh_top"
 yosys "proc"
 
-# the one latch allowed is the enable latch of lh_clock_gate (the cell driving enable_latch),
-# which holds the enable while the clock is low so that the gated clock cannot glitch
-yosys "select -assert-count 1 lh_clock_gate/t:\$dlatch"
-yosys "select -assert-count 1 lh_clock_gate/w:enable_latch %ci1 lh_clock_gate/t:\$dlatch %i"
-yosys "select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u t:\$sr %u lh_clock_gate/w:enable_latch %ci1 %d"
+# the enable latch of each lh_clock_gate (u_gate_* of lh_subch, found by the wire it drives) is
+# the one latch allowed, because it holds the enable while the clock is low so that the gated
+# clock cannot glitch. read_slang flattens the hierarchy, so the cells are matched by name.
+set gate_latches [expr {[info exists ::env(LH_REDUCED)] ? 4 : 8}]
+yosys "select -set gate_latch w:*.u_gate_queue.enable_latch* w:*.u_gate_sched.enable_latch* %u w:*.u_gate_tracker.enable_latch* %u w:*.u_gate_ecc.enable_latch* %u %ci1 t:\$dlatch %i"
+yosys "select -assert-count $gate_latches @gate_latch"
+yosys "select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u t:\$sr %u @gate_latch %d"
 
 yosys "flatten"
 yosys "opt_clean"
