@@ -20,6 +20,9 @@ $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
 	dv/tb/tb_lh_top_wait.sv dv/tb/tb_lh_top_ecc.sv dv/tb/tb_lh_top_pm.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
 
+# idle clock gating against the target of 95% gated cycles per group
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_idle.sv
+
 # vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
 define vtest_shared
 TESTS += $(1)
@@ -49,7 +52,7 @@ TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register 
 $(foreach m,$(TOP_ECC_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
 # power states, both builds
-TOP_PM_MODES := pm_pd_traffic pm_sr_traffic pm_refresh pm_tracker pm_attack pm_reset pm_counters pm_idle
+TOP_PM_MODES := pm_pd_traffic pm_sr_traffic pm_refresh pm_tracker pm_attack pm_reset pm_counters pm_idle_regs
 
 $(foreach m,$(TOP_PM_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
@@ -59,3 +62,6 @@ $(eval $(call vtest,top_reduced,tb_lh_top,$(TOP_SRC),+mode=random,+define+LH_RED
 
 $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 	$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))
+
+# idle period after traffic, full build only
+$(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))

@@ -672,6 +672,7 @@ module tb_lh_top;
 `include "tb_lh_top_rh.sv"
 `include "tb_lh_top_ecc.sv"
 `include "tb_lh_top_pm.sv"
+`include "tb_lh_top_idle.sv"
 
   // traffic modes
   task automatic run_smoke();
@@ -1385,7 +1386,8 @@ module tb_lh_top;
       "pm_attack": run_pm_attack();
       "pm_reset": run_pm_reset();
       "pm_counters": run_pm_counters();
-      "pm_idle": run_pm_idle(200000, 95.0);
+      "pm_idle_regs": run_pm_idle_regs(200000, 95.0);
+      "pm_idle": run_pm_idle();
       default: begin
         errors++;
         $display("ERROR unknown mode %s", mode);

@@ -585,7 +585,7 @@
   endtask
 
   // gated share of every group over a long idle period with both power states enabled
-  task automatic run_pm_idle(longint period, real target);
+  task automatic run_pm_idle_regs(longint period, real target);
     string names[4] = '{"queue", "scheduler", "tracker", "ECC"};
     int earlier[4];
     int after[4];
@@ -597,11 +597,11 @@
     for (int g = 0; g < 4; g++) apb_read(PM_REG_OFF_QUEUE + 4 * g, after[g]);
     for (int g = 0; g < 4; g++) begin
       share = 100.0 * real'(after[g] - earlier[g]) / (real'(period) * SUBCH);
-      $display("IDLE %s %s group gated %0.1f%% target %0.1f%%", test_name("pm_idle"), names[g], share, target);
+      $display("IDLE %s %s group gated %0.1f%% target %0.1f%%", test_name("pm_idle_regs"), names[g], share, target);
       if (share < target) begin
         errors++;
         $display("ERROR %s group gated on %0.1f%% of %0d idle cycles", names[g], share, period);
       end
     end
-    pm_report("pm_idle");
+    pm_report("pm_idle_regs");
   endtask
