@@ -15,6 +15,7 @@ set_false_path -from [get_ports rst_n]
 set dir $::env(REPORTS_DIR)
 set f [open $dir/lh_sta_summary.txt w]
 puts $f "corner WC"
+puts $f "abc_script [expr {$::env(ABC_AREA) ? "area" : "speed"}]"
 puts $f "clock_period [format %.1f [get_property [get_clocks clk] period]]"
 # worst slack is positive when met
 puts $f "wns [format %.1f [worst_slack -max]]"

@@ -3,8 +3,7 @@
 
 Usage: syn_report.py [--unit MODULE] REPORTS_DIR RESULTS_DIR
 
-With --unit, the synthesis of that module alone is summarized and there is no
-timing.
+With --unit, the synthesis and timing of that module alone are summarized.
 
 Reads REPORTS_DIR/synth_stat.txt (Yosys stat), RESULTS_DIR/1_2_yosys.v (to map
 instance paths to modules) and REPORTS_DIR/lh_sta_{summary,failing,worst}.txt
@@ -200,11 +199,11 @@ def module_of_pin(pin, paths):
 def parse_sta_summary(path):
     values = {}
     for lineno, line in enumerate(read_lines(path), 1):
-        m = re.match(r"^(corner|clock_period|wns|tns|setup_violations) (\S+)$", line)
+        m = re.match(r"^(corner|abc_script|clock_period|wns|tns|setup_violations) (\S+)$", line)
         if not m:
             raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
         values[m.group(1)] = m.group(2)
-    for key in ("corner", "clock_period", "wns", "tns", "setup_violations"):
+    for key in ("corner", "abc_script", "clock_period", "wns", "tns", "setup_violations"):
         if key not in values:
             raise ReportError(f"{path}: no {key}")
     return values
@@ -355,8 +354,6 @@ def main():
         print(f"{t:<22}{n:>5}")
     print(f"{'total':<22}{sum(macros.values()):>5}")
     print()
-    if unit_only:
-        return 0
 
     summary = parse_sta_summary(os.path.join(reports, "lh_sta_summary.txt"))
     failing = parse_failing(os.path.join(reports, "lh_sta_failing.txt"))
@@ -364,7 +361,12 @@ def main():
     insts = parse_instances(os.path.join(results, "1_2_yosys.v"), modules)
     paths = dict(instance_paths(top, insts))
 
-    print(f"== timing at corner {summary['corner']}, period {summary['clock_period']} ps")
+    print(f"== timing at corner {summary['corner']}, period {summary['clock_period']} ps,"
+          f" ABC {summary['abc_script']} script")
+    if summary["abc_script"] == "area":
+        print("   (the area script maps for area, so these slacks are pessimistic)")
+    if unit_only:
+        print("   (ports budgeted by syn/unit.sdc, not by the neighbouring units)")
     print(f"worst negative slack {summary['wns']} ps")
     print(f"total negative slack {summary['tns']} ps")
     print(f"failing endpoints {summary['setup_violations']}")

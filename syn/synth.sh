@@ -5,9 +5,13 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 export LH_BUILD=${LH_BUILD:-full}
 unit=${LH_UNIT:-}
 
+# the speed script's run has its own folder, so both results can be kept
+suffix=
+if [ "${ABC_AREA:-1}" = 0 ]; then suffix=_speed; fi
+
 if [ -n "$unit" ]; then
   name=unit_$unit
-  work=${SYN_WORK:-$root/build/synth_${LH_BUILD}_$unit}
+  work=${SYN_WORK:-$root/build/synth_${LH_BUILD}_$unit$suffix}
 else
   name=lehira_$LH_BUILD
   work=${SYN_WORK:-$root/build/synth_$LH_BUILD}
@@ -19,11 +23,10 @@ orfs=(make --no-print-directory -f "$FLOW_HOME/Makefile"
 reports=$work/reports/asap7/$name/base
 results=$work/results/asap7/$name/base
 
-# one unit: Yosys only, because the SDC names the ports of lh_top
+# one unit: the same flow with syn/unit.sdc, which budgets every port at a
+# share of the cycle because lehira.sdc names the ports of lh_top
 if [ -n "$unit" ]; then
-  "${orfs[@]}" DESIGN_NAME="$unit" DESIGN_NICKNAME="$name" do-yosys-canonicalize do-yosys
-  python3 "$root/syn/syn_report.py" --unit "$unit" "$reports" "$results" | tee "$work/$name.summary.txt"
-  exit 0
+  orfs+=(DESIGN_NAME="$unit" DESIGN_NICKNAME="$name" SDC_FILE="$root/syn/unit.sdc")
 fi
 
 "${orfs[@]}" synth
@@ -32,4 +35,7 @@ fi
 # reports are removed first and a failed run leaves none
 rm -f "$reports"/lh_sta_*.txt
 "${orfs[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=lh_sta > /dev/null
-python3 "$root/syn/syn_report.py" "$reports" "$results" | tee "$work/$name.summary.txt"
+report=(python3 "$root/syn/syn_report.py")
+[ -n "$unit" ] && report+=(--unit "$unit")
+set -o pipefail
+"${report[@]}" "$reports" "$results" | tee "$work/$name.summary.txt"

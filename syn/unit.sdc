@@ -1,0 +1,24 @@
+# One unit alone at 320 MHz. ASAP7 units: ps, fF.
+# The unit's neighbours are unknown here, so every port other than clk gets a
+# fixed share of the cycle: the driving unit's flop and wires take 30% before
+# an input arrives, and the receiving unit's logic and wires take 30% after an
+# output leaves. A unit that meets this leaves 40% of the cycle to its own
+# paths from port to port.
+
+set clk_period 3125.0
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+set in_share  0.30
+set out_share 0.30
+
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set_input_delay -clock clk -max [expr {$in_share * $clk_period}] $inputs
+set_input_delay -clock clk -min 60 $inputs
+set_output_delay -clock clk -max [expr {$out_share * $clk_period}] $outputs
+set_output_delay -clock clk -min -20 $outputs
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 4 $outputs
