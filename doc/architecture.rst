@@ -654,9 +654,25 @@ rd_valid               out    1      a read completes
 rd_burst               out    640
 rd_tag_out             out    10
 rd_phy_err             out    1      completed by a PHY read error (data unused)
+rd_phy_err_late        out    1      the read completed in the previous cycle
+                                     failed too (early burst of the next read)
 rd_block               out    1      the scheduler must not issue RD or RDA
 phy_err_event          out    1
 =====================  =====  =====  ===============================================
+
+Every PHY input is registered at the block's boundary, and ``m_phy_wdata`` and
+``m_phy_wdata_valid`` leave from flops. The read side works on the registered
+``m_phy_rdata_valid``, ``m_phy_rdata``, read issue and read tag, so it runs
+one cycle behind the pins, and a read still completes in cycle n + RL + 1
+because the input register takes the place of the former output register.
+An early burst of the next read is only seen as the missing burst of that read
+in the cycle after the completion, so it is passed to ``lh_ecc`` as
+``rd_phy_err_late`` and taken in the decoder's second stage. ``rd_block`` and
+``phy_err_event`` rise one cycle later than a check at the pins would raise
+them. A write burst is read from the delay RAM in cycle n + WL - 2 and
+registered into the output. WL of 4 registers the encoder's burst and WL of 5
+goes through a hold register, because the RAM cannot return a slot in the
+cycle after its write.
 
 lh_ecc
 ~~~~~~
@@ -679,6 +695,7 @@ rd_valid               in     1      from ``lh_phy``
 rd_burst               in     640
 rd_tag                 in     10
 rd_phy_err             in     1
+rd_phy_err_late        in     1      the read of the previous cycle failed too
 ret_*                  out    -      demand returns (as ``lh_subch``), two cycles
 merge_valid            out    1      merge read returns, two cycles
 merge_slot             out    5      write queue index

@@ -9,6 +9,7 @@ module lh_ecc_dec #(
     input  wire [`LH_BURST_W-1:0] in_burst,
     input  wire [      TAG_W-1:0] in_tag,
     input  wire                   in_phy_err,
+    input  wire                   in_phy_err_late,
     input  wire [`LH_DEVICES-1:0] in_erase_mask,
     output wire                   out_valid,
     output wire [      TAG_W-1:0] out_tag,
@@ -45,6 +46,7 @@ module lh_ecc_dec #(
   wire [      SYN_W-1:0] syn1_next;
 
   // stage 2: device check and correction
+  wire                   phy_err;
   wire [      LOC_W-1:0] location_kept;
   wire [      WORDS-1:0] word_error;
   wire [      WORDS-1:0] word_bad;
@@ -178,7 +180,9 @@ module lh_ecc_dec #(
     end
   end
 
-  assign uncorrectable = syn_phy_err_reg || (|word_bad) || multi_device;
+  // the late phy error belongs to the read in this stage
+  assign phy_err = syn_phy_err_reg || in_phy_err_late;
+  assign uncorrectable = phy_err || (|word_bad) || multi_device;
   assign corrected = !uncorrectable && (|word_error);
 
   // located device, meaningful only when corrected
@@ -217,7 +221,7 @@ module lh_ecc_dec #(
       out_line_reg          <= uncorrectable ? syn_line_reg : (syn_line_reg ^ fix_mask);
       out_corrected_reg     <= corrected;
       out_uncorrectable_reg <= uncorrectable;
-      out_phy_err_reg       <= syn_phy_err_reg;
+      out_phy_err_reg       <= phy_err;
       out_device_reg        <= device_index;
     end
   end

@@ -20,6 +20,7 @@ module lh_phy (
     output wire [`LH_BURST_W-1:0] rd_burst,
     output wire [   `LH_RT_W-1:0] rd_tag_out,
     output wire                   rd_phy_err,
+    output wire                   rd_phy_err_late,
     output wire                   rd_block,
     output wire                   phy_err_event
 );
@@ -46,15 +47,23 @@ module lh_phy (
   wire                      wr_delay_unused;
   reg                       wdata_valid_reg;
   reg                       wdata_valid_next;
-  reg                       wdata_bypass_reg;
-  reg  [   `LH_BURST_W-1:0] bypass_burst_reg;
+  reg  [   `LH_BURST_W-1:0] wdata_reg;
+  reg  [   `LH_BURST_W-1:0] wdata_next;
+  reg  [   `LH_BURST_W-1:0] hold_burst_reg;
   wire                      wr_busy;
   wire [         LAT_W-1:0] wr_delay;
   wire [         DLY_W-1:0] wr_delay_short;
   wire                      wl_minimum;
+  wire                      wl_five;
   wire [         DLY_W-1:0] delay_rd_addr;
   wire                      delay_rd_en;
   wire [   `LH_BURST_W-1:0] delay_rd_data;
+
+  // phy inputs and the read commands, one cycle late
+  reg                       rdata_valid_reg;
+  reg  [   `LH_BURST_W-1:0] rdata_reg;
+  reg                       rd_issue_reg;
+  reg  [      `LH_RT_W-1:0] rd_tag_reg;
 
   // read tag pipe
   reg  [         SLOTS-1:0] tag_valid_reg;
@@ -77,10 +86,6 @@ module lh_phy (
   reg  [         LAT_W-1:0] quiet_next;
 
   // read return
-  reg                       rd_valid_reg;
-  reg  [   `LH_BURST_W-1:0] rd_burst_reg;
-  reg  [      `LH_RT_W-1:0] rd_tag_out_reg;
-  reg                       rd_phy_err_reg;
   reg                       phy_err_event_reg;
   reg                       init_done_reg;
 
@@ -99,18 +104,28 @@ module lh_phy (
     end
   end
 
-  // write data: slot written at n+3 and read at n+WL-1, WL of 4 takes the bypass
+  // write data: slot written at n+3 and read at n+WL-2 into the output register at n+WL.
+  // WL of 4 registers the encoder's burst directly and WL of 5 through the hold register,
+  // because the ram cannot return a slot in the cycle after its write.
   assign wr_delay = cfg_lat_wl - MIN_WL;
   assign wr_delay_short = wr_delay[DLY_W-1:0];
   assign wr_delay_unused = ^wr_delay[LAT_W-1:DLY_W];
   assign wl_minimum = (cfg_lat_wl <= MIN_WL);
-  assign delay_rd_addr = time_reg - wr_delay_short;
+  assign wl_five = (cfg_lat_wl == MIN_WL + 1'b1);
+  assign delay_rd_addr = time_reg - wr_delay_short + 1'b1;
   assign wr_pending_pad = {{(DLY_SLOTS - PEND) {1'b0}}, wr_pending_reg};
-  assign delay_rd_en = !wl_minimum && wr_pending_pad[wr_delay_short-1'b1];
+  assign delay_rd_en = !wl_minimum && !wl_five && wr_pending_pad[wr_delay_short-4'd2];
 
   always @(*) begin
     wr_pending_next  = {wr_pending_reg[PEND-2:0], enc_valid};
     wdata_valid_next = wl_minimum ? enc_valid : wr_pending_pad[wr_delay_short-1'b1];
+
+    wdata_next = delay_rd_data;
+    if (wl_minimum) begin
+      wdata_next = enc_burst;
+    end else if (wl_five) begin
+      wdata_next = hold_burst_reg;
+    end
   end
 
   // time only has to advance while a burst waits in the delay line
@@ -128,17 +143,24 @@ module lh_phy (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wdata_valid_reg  <= 1'b0;
-      wdata_bypass_reg <= 1'b0;
+      wdata_valid_reg <= 1'b0;
     end else begin
-      wdata_valid_reg  <= wdata_valid_next;
-      wdata_bypass_reg <= wl_minimum;
+      wdata_valid_reg <= wdata_valid_next;
+    end
+  end
+
+  // the burst word is zero in every cycle without a burst
+  always @(posedge clk) begin
+    if (!rst_n || !wdata_valid_next) begin
+      wdata_reg <= {`LH_BURST_W{1'b0}};
+    end else begin
+      wdata_reg <= wdata_next;
     end
   end
 
   always @(posedge clk) begin
-    if (enc_valid && wl_minimum) begin
-      bypass_burst_reg <= enc_burst;
+    if (enc_valid && wl_five) begin
+      hold_burst_reg <= enc_burst;
     end
   end
 
@@ -149,7 +171,7 @@ module lh_phy (
       .MASK_GRAN(`LH_BURST_W)
   ) u_wdata_delay (
       .clk    (clk),
-      .wr_en  (enc_valid && !wl_minimum),
+      .wr_en  (enc_valid && !wl_minimum && !wl_five),
       .wr_addr(time_reg),
       .wr_data(enc_burst),
       .wr_mask(1'b1),
@@ -159,14 +181,30 @@ module lh_phy (
   );
 
   assign m_phy_wdata_valid = wdata_valid_reg;
-  assign m_phy_wdata = !wdata_valid_reg ? {`LH_BURST_W{1'b0}} :
-      (wdata_bypass_reg ? bypass_burst_reg : delay_rd_data);
+  assign m_phy_wdata = wdata_reg;
 
-  // read tags enter at slot RL-1 and reach slot 0 in the cycle the burst is due
+  // The read side works on the phy inputs and the read commands registered once, so it
+  // runs one cycle behind the pins. Read tags enter at slot RL-1 and reach slot 0 in the
+  // cycle the registered burst is due.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_valid_reg <= 1'b0;
+      rd_issue_reg    <= 1'b0;
+    end else begin
+      rdata_valid_reg <= m_phy_rdata_valid;
+      rd_issue_reg    <= rd_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    rdata_reg  <= m_phy_rdata;
+    rd_tag_reg <= rd_tag;
+  end
+
   assign rd_slot = cfg_lat_rl - 1'b1;
-  assign pipe_busy = rd_issue || (|tag_valid_reg);
+  assign pipe_busy = rd_issue_reg || (|tag_valid_reg);
 
-  assign rd_insert = {{(SLOTS - 1) {1'b0}}, rd_issue} << rd_slot;
+  assign rd_insert = {{(SLOTS - 1) {1'b0}}, rd_issue_reg} << rd_slot;
 
   always @(*) begin
     tag_valid_next = {1'b0, tag_valid_reg[SLOTS-1:1]} | rd_insert;
@@ -187,13 +225,13 @@ module lh_phy (
         always @(posedge clk) begin
           if (pipe_busy) begin
             tag_reg[g*`LH_RT_W+:`LH_RT_W] <= rd_insert[g] ?
-                rd_tag : tag_reg[(g+1)*`LH_RT_W+:`LH_RT_W];
+                rd_tag_reg : tag_reg[(g+1)*`LH_RT_W+:`LH_RT_W];
           end
         end
       end else begin : g_last
         always @(posedge clk) begin
           if (pipe_busy && rd_insert[g]) begin
-            tag_reg[g*`LH_RT_W+:`LH_RT_W] <= rd_tag;
+            tag_reg[g*`LH_RT_W+:`LH_RT_W] <= rd_tag_reg;
           end
         end
       end
@@ -202,14 +240,14 @@ module lh_phy (
 
   // read error detection
   assign head_valid = tag_valid_reg[0];
-  assign burst_missing = head_valid && !m_phy_rdata_valid;
-  assign burst_unexpected = m_phy_rdata_valid && !head_valid;
+  assign burst_missing = head_valid && !rdata_valid_reg;
+  assign burst_unexpected = rdata_valid_reg && !head_valid;
   assign error_now = !err_mode_reg && (burst_missing || burst_unexpected);
 
   // returns are discarded until RL cycles pass after the error and after the last read
   always @(*) begin
     quiet_next = quiet_reg;
-    if (error_now || rd_issue) begin
+    if (error_now || rd_issue_reg) begin
       quiet_next = {LAT_W{1'b0}};
     end else if (quiet_reg != {LAT_W{1'b1}}) begin
       quiet_next = quiet_reg + 1'b1;
@@ -218,7 +256,7 @@ module lh_phy (
     err_mode_next = err_mode_reg;
     if (error_now) begin
       err_mode_next = 1'b1;
-    end else if (!rd_issue && (quiet_reg >= cfg_lat_rl)) begin
+    end else if (!rd_issue_reg && (quiet_reg >= cfg_lat_rl)) begin
       err_mode_next = 1'b0;
     end
   end
@@ -227,36 +265,24 @@ module lh_phy (
     if (!rst_n) begin
       err_mode_reg      <= 1'b0;
       quiet_reg         <= {LAT_W{1'b0}};
-      rd_valid_reg      <= 1'b0;
       phy_err_event_reg <= 1'b0;
     end else begin
       err_mode_reg      <= err_mode_next;
       quiet_reg         <= quiet_next;
-      rd_valid_reg      <= head_valid;
       phy_err_event_reg <= error_now;
     end
   end
 
-  always @(posedge clk) begin
-    if (head_valid) begin
-      rd_tag_out_reg <= tag_reg[0+:`LH_RT_W];
-      rd_phy_err_reg <= err_mode_reg || !m_phy_rdata_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (head_valid && m_phy_rdata_valid) begin
-      rd_burst_reg <= m_phy_rdata;
-    end
-  end
-
+  // the read completes in the cycle of its registered burst
   assign init_done = init_done_reg;
-  assign rd_valid = rd_valid_reg;
-  assign rd_burst = rd_burst_reg;
-  assign rd_tag_out = rd_tag_out_reg;
-  // an early burst that lands in the slot of the read before it is only seen as missing one
-  // cycle later, so an error in the completion cycle also fails the read completing then
-  assign rd_phy_err = rd_phy_err_reg || error_now;
+  assign rd_valid = head_valid;
+  assign rd_burst = rdata_reg;
+  assign rd_tag_out = tag_reg[0+:`LH_RT_W];
+  assign rd_phy_err = err_mode_reg || !rdata_valid_reg;
+  // An early burst that lands in the slot of the read before it is only seen as missing one
+  // cycle later, so an error in the cycle after a completion fails that read too. The
+  // decoder takes it in its second stage.
+  assign rd_phy_err_late = error_now;
   assign rd_block = err_mode_reg;
   assign phy_err_event = phy_err_event_reg;
 

@@ -406,6 +406,7 @@ module lh_subch (
   wire [`LH_BURST_W-1:0] rd_burst;
   wire [`LH_RT_W-1:0] rd_tag_out;
   wire rd_phy_err;
+  wire rd_phy_err_late;
   wire scrub_ret_valid;
   wire [`LH_LINE_W-1:0] scrub_ret_data;
   wire [1:0] scrub_ret_outcome;
@@ -430,6 +431,7 @@ module lh_subch (
       .rd_burst(rd_burst),
       .rd_tag_out(rd_tag_out),
       .rd_phy_err(rd_phy_err),
+      .rd_phy_err_late(rd_phy_err_late),
       .rd_block(rd_block),
       .phy_err_event(phy_err_event)
   );
@@ -450,6 +452,7 @@ module lh_subch (
       .rd_burst(rd_burst),
       .rd_tag(rd_tag_out),
       .rd_phy_err(rd_phy_err),
+      .rd_phy_err_late(rd_phy_err_late),
       .ret_valid(ret_valid),
       .ret_port(ret_port),
       .ret_slot(ret_slot),

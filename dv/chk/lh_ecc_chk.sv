@@ -10,6 +10,7 @@ module lh_ecc_chk (
     input logic [`LH_BURST_W-1:0] rd_burst,
     input logic [   `LH_RT_W-1:0] rd_tag,
     input logic                   rd_phy_err,
+    input logic                   rd_phy_err_late,
     input logic                   ret_valid,
     input logic [            1:0] ret_port,
     input logic [            4:0] ret_slot,
@@ -40,6 +41,8 @@ module lh_ecc_chk (
   logic [  `LH_RT_W-1:0] rd_tag_d2;
   logic                  rd_phy_err_d1;
   logic                  rd_phy_err_d2;
+  logic                  rd_phy_err_late_d1;
+  logic                  phy_failed_d2;
   logic                  clean_d1;
   logic                  clean_d2;
   logic [`LH_LINE_W-1:0] data_d1;
@@ -193,7 +196,11 @@ module lh_ecc_chk (
     rd_tag_d2     <= rd_tag_d1;
     rd_phy_err_d1 <= rd_phy_err;
     rd_phy_err_d2 <= rd_phy_err_d1;
+    rd_phy_err_late_d1 <= rd_phy_err_late;
   end
+
+  // a phy error in the cycle after a completion fails that read as well
+  assign phy_failed_d2 = rd_phy_err_d2 || rd_phy_err_late_d1;
 
   // encoder
   a_enc_latency :
@@ -232,12 +239,12 @@ module lh_ecc_chk (
                    ue_event |-> (!ret_valid || ret_err) && (!merge_valid || merge_err));
   a_phy_err_forced :
   assert property (@(posedge clk) disable iff (!rst_n || reset_age < 2'd2)
-                   rd_valid_d2 && rd_phy_err_d2 |->
+                   rd_valid_d2 && phy_failed_d2 |->
                    (!ret_valid || ret_err) && (!merge_valid || merge_err) && !ce_event && !ue_event);
   // a burst that is a codeword passes unchanged and raises nothing
   a_clean_pass :
   assert property (@(posedge clk) disable iff (!rst_n || reset_age < 2'd2)
-                   rd_valid_d2 && clean_d2 |-> !ce_event && !ue_event &&
+                   rd_valid_d2 && clean_d2 && !phy_failed_d2 |-> !ce_event && !ue_event &&
                    (!ret_valid || (!ret_err && ret_data == data_d2)) &&
                    (!merge_valid || (!merge_err && merge_data == data_d2)));
 
@@ -251,13 +258,13 @@ module lh_ecc_chk (
   // and a correction touches only the marked device
   a_erasure_fit :
   assert property (@(posedge clk) disable iff (!rst_n || reset_age < 2'd2)
-                   rd_valid_d2 && marked_d2 && !rd_phy_err_d2 |->
+                   rd_valid_d2 && marked_d2 && !phy_failed_d2 |->
                    ue_event == !consistent_d2 &&
                    (!ret_valid || ret_err == !consistent_d2) &&
                    (!merge_valid || merge_err == !consistent_d2));
   a_erasure_only_marked :
   assert property (@(posedge clk) disable iff (!rst_n || reset_age < 2'd2)
-                   rd_valid_d2 && marked_d2 && consistent_d2 && !rd_phy_err_d2 |->
+                   rd_valid_d2 && marked_d2 && consistent_d2 && !phy_failed_d2 |->
                    (!ret_valid || data_only_at(ret_data, burst_d2, mark_d2)) &&
                    (!merge_valid || data_only_at(merge_data, burst_d2, mark_d2)));
   a_erasure_no_ce :
@@ -267,7 +274,7 @@ module lh_ecc_chk (
   // event records: one per ecc event, with the read's address and its kind
   a_event_source_read :
   assert property (@(posedge clk) disable iff (!rst_n || reset_age < 2'd2)
-                   event_valid |-> rd_valid_d2 && !rd_phy_err_d2 &&
+                   event_valid |-> rd_valid_d2 && !phy_failed_d2 &&
                    event_record[`LH_EV_ADDR+:`LH_A_W] == rd_addr_d2 &&
                    event_record[`LH_EV_SOURCE+:2] == rd_tag_d2[`LH_RT_KIND+:2]);
   a_event_ce :
@@ -291,7 +298,7 @@ module lh_ecc_chk (
                     data_only_at(merge_data, burst_d2, event_record[`LH_EV_DEVICE+:4])));
   a_event_every :
   assert property (@(posedge clk) disable iff (!rst_n || reset_age < 2'd2)
-                   rd_valid_d2 && !rd_phy_err_d2 && !clean_d2 |-> event_valid);
+                   rd_valid_d2 && !phy_failed_d2 && !clean_d2 |-> event_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -16,6 +16,7 @@ module lh_phy_chk (
     input logic                 rd_valid,
     input logic [ `LH_RT_W-1:0] rd_tag_out,
     input logic                 rd_phy_err,
+    input logic                 rd_phy_err_late,
     input logic                 rd_block,
     input logic                 phy_err_event
 );
@@ -88,7 +89,7 @@ module lh_phy_chk (
       m_phy_rdata_valid
   ));
 
-  // error recovery
+  // error recovery, one cycle behind the pins
   a_event_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) phy_err_event |-> rd_block);
   a_blocked_discards :
@@ -97,14 +98,20 @@ module lh_phy_chk (
   ) |-> rd_phy_err);
   a_event_cause :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_done) phy_err_event |-> $past(
-      !rd_block && m_phy_rdata_valid != burst_due
+      !rd_block
+  ) && $past(
+      m_phy_rdata_valid != burst_due, 2
   ));
   a_completion_fails :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_done) phy_err_event && $past(
-      rd_valid
+      rd_valid, 2
   ) |-> $past(
-      rd_phy_err
+      rd_phy_err, 2
+  ) || $past(
+      rd_phy_err_late
   ));
+  a_late_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_phy_err_late |=> phy_err_event);
   a_unblock :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       rd_block

@@ -71,6 +71,9 @@ module tb_lh_ecc;
   logic [`LH_BURST_W-1:0] rd_burst;
   logic [`LH_RT_W-1:0] rd_tag;
   logic rd_phy_err;
+  logic rd_phy_err_late;
+  bit late_pending;
+  bit previous_valid;
   logic ret_valid;
   logic [1:0] ret_port;
   logic [4:0] ret_slot;
@@ -140,6 +143,7 @@ module tb_lh_ecc;
     .rd_burst(rd_burst),
     .rd_tag(rd_tag),
     .rd_phy_err(rd_phy_err),
+    .rd_phy_err_late(rd_phy_err_late),
     .ret_valid(ret_valid),
     .ret_port(ret_port),
     .ret_slot(ret_slot),
@@ -464,6 +468,14 @@ module tb_lh_ecc;
     rd_burst = burst;
     rd_tag = item.valid ? item.tag : `LH_RT_W'(rand64());
     rd_phy_err = item.valid ? item.phy_err : 1'(rand64());
+    // half of the phy errors come one cycle late, as from an early burst in the next slot
+    rd_phy_err_late = previous_valid ? late_pending : 1'(rand64());
+    late_pending = 1'b0;
+    if (item.phy_err && rand_below(2) == 0) begin
+      rd_phy_err = 1'b0;
+      late_pending = 1'b1;
+    end
+    previous_valid = item.valid;
     now++;
   endtask
 
@@ -497,6 +509,9 @@ module tb_lh_ecc;
     rd_burst = '0;
     rd_tag = '0;
     rd_phy_err = 1'b0;
+    rd_phy_err_late = 1'b0;
+    late_pending = 1'b0;
+    previous_valid = 1'b0;
     cmd1 = '0;
     bank_row = '0;
     open_row = '0;
