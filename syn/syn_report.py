@@ -367,7 +367,7 @@ def main():
         print("   (the area script maps for area, so these slacks are pessimistic)")
     if unit_only:
         print("   (ports budgeted by syn/unit.sdc, not by the neighbouring units)")
-    print(f"worst negative slack {summary['wns']} ps")
+    print(f"worst slack {summary['wns']} ps (negative fails)")
     print(f"total negative slack {summary['tns']} ps")
     print(f"failing endpoints {summary['setup_violations']}")
     print()
