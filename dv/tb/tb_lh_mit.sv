@@ -137,7 +137,7 @@ module tb_lh_mit;
   } queue_t;
 
   queue_t queue[Banks];
-  int last_served;
+  int order[$];
   int radius;
   int row_top;
 
@@ -198,7 +198,12 @@ module tb_lh_mit;
       queue[b].count = 0;
       queue[b].owed.delete();
     end
-    last_served = Banks - 1;
+    order.delete();
+    for (int b = 0; b < Banks; b++) begin
+      order.push_back(b);
+      passed_over[b] = 1'b0;
+      overtaken[b] = '0;
+    end
     first_offer = 1'b1;
     for (int age = 0; age <= Latency; age++) begin
       cmd_hist[age] = '0;
@@ -218,7 +223,11 @@ module tb_lh_mit;
   int cov_edge_high;
   int cov_mit_acts;
   int cov_first_pick;
-  int cov_wrap;
+  int cov_passed_over;
+  int cov_kept_place;
+  int cov_rejoin;
+  int cov_rejoin_passed;
+  int cov_join_together;
   int cov_resets;
   int cov_radius2;
   int cov_offer_declined;
@@ -233,6 +242,10 @@ module tb_lh_mit;
   int order_banks[$];
   int order_set[$];
   bit first_offer;
+
+  // request order history: passed over since the last join, and banks passed by a re-join
+  bit passed_over[Banks];
+  logic [Banks-1:0] overtaken[Banks];
 
   typedef struct {
     bit valid;
@@ -310,7 +323,7 @@ module tb_lh_mit;
       bit row_here = (cmd0[`LH_C_OP+:4] == OpAct || cmd0[`LH_C_OP+:4] == OpPre) && bank_of(cmd0) == b;
       bank_open[b] = open_state[b];
       act_allowed[b] = !open_state[b] && !row_here && closed_for[b] >= ready_delay[b] && !gate_closed &&
-          (order_rounds || chance(90));
+          chance(order_rounds ? 75 : 90);
       bank_work[b] = chance(30);
     end
     if (!rst_n) begin
@@ -339,14 +352,32 @@ module tb_lh_mit;
       if (queue[b].count == 0 && exp_hold[b]) cov_pending_hold++;
     end
 
-    // round robin from the bank after the last one served
-    for (int step = 1; step <= Banks; step++) begin
-      int b = (last_served + step) % Banks;
+    // first ready bank in request order
+    foreach (order[i]) begin
+      int b = order[i];
       if (head_ready(b, widen_here[b]) && act_allowed[b]) begin
         pick = b;
-        if (b <= last_served) cov_wrap++;
         break;
       end
+    end
+
+    if (pick >= 0) begin
+      int others = 0;
+      bit ahead = 1'b1;
+      foreach (order[i]) begin
+        int b = order[i];
+        if (b == pick) begin
+          ahead = 1'b0;
+        end else if (ahead && queue[b].count > 0 && queue[b].low <= queue[b].high) begin
+          passed_over[b] = 1'b1;
+          cov_passed_over++;
+        end
+        if (b != pick && head_ready(b, widen_here[b]) && act_allowed[b]) begin
+          others++;
+          if (overtaken[b][pick]) cov_rejoin_passed++;
+        end
+      end
+      if (passed_over[pick] && others > 0) cov_kept_place++;
     end
 
     if (mit_valid !== (pick >= 0)) begin
@@ -380,22 +411,40 @@ module tb_lh_mit;
     if (ev_mit_count !== (trig_valid && !trig_sample)) report("ev_mit_count");
     if (ev_mit_sample !== (trig_valid && trig_sample)) report("ev_mit_sample");
     if (ev_stall !== |(exp_hold & bank_work)) report("ev_stall");
+
     // the first offer after reset, with a choice to make
     if (pick >= 0 && first_offer) begin
       int ready = 0;
       for (int b = 0; b < Banks; b++) if (head_ready(b, widen_here[b]) && act_allowed[b]) ready++;
       if (ready > 1) cov_first_pick++;
       first_offer = 1'b0;
+
+      // a round's banks joined in the order of their demand ACTs, apart from the model's order
+      if (order_rounds) begin
+        int first = -1;
+        foreach (order_set[i]) begin
+          int b = order_set[i];
+          if (first < 0 && head_ready(b, widen_here[b]) && act_allowed[b]) first = b;
+        end
+        if (!mit_valid || bank_of(mit_cmd) != first) begin
+          report($sformatf("first offer of the round to bank %0d, round order %p gives bank %0d",
+                           mit_valid ? bank_of(mit_cmd) : -1, order_set, first));
+        end
+      end
     end
   endtask
 
   // queue update at the end of the cycle
   task automatic model_step();
+    logic [Banks-1:0] join_now = '0;
+
     for (int b = 0; b < Banks; b++) begin
       bit serve = is_act(0, b) && mit_hist[0];
       bit widen = trig_valid && trig_widen && int'(trig_bank) == b;
       bit push = trig_valid && !trig_widen && int'(trig_bank) == b;
       bit retire;
+
+      if (serve || (push && queue[b].count == 0)) join_now[b] = 1'b1;
 
       if (serve) begin
         int row = int'(cmd0[`LH_C_ROW+:RowW]);
@@ -465,7 +514,36 @@ module tb_lh_mit;
       end
     end
 
-    if (cmd0[`LH_C_OP+:4] == OpAct && cmd0_mit) last_served = bank_of(cmd0);
+    // joining banks go to the back, lowest index first
+    if (join_now != '0) begin
+      if ($countones(join_now) > 1) cov_join_together++;
+      for (int b = 0; b < Banks; b++) begin
+        if (!join_now[b]) continue;
+        overtaken[b] = '0;
+        if (is_act(0, b) && mit_hist[0]) begin
+          bit ahead = 1'b1;
+          foreach (order[i]) begin
+            int other = order[i];
+            if (other == b) ahead = 1'b0;
+            else if (!ahead && !join_now[other] && queue[other].count > 0) overtaken[b][other] = 1'b1;
+          end
+          if (overtaken[b] != '0) cov_rejoin++;
+        end
+      end
+      for (int b = 0; b < Banks; b++) begin
+        if (!join_now[b]) continue;
+        foreach (order[i]) begin
+          if (order[i] == b) begin
+            order.delete(i);
+            break;
+          end
+        end
+        order.push_back(b);
+        passed_over[b] = 1'b0;
+        for (int other = 0; other < Banks; other++) overtaken[other][b] = 1'b0;
+      end
+    end
+
     if (radius == 2 && trig_valid) cov_radius2++;
 
     for (int age = Latency; age > 0; age--) begin
@@ -663,7 +741,11 @@ module tb_lh_mit;
     need("victim ACTs of row 0", cov_edge_low, (mode == "edge") ? 1 : 0);
     need("victim ACTs of the top row", cov_edge_high, (mode == "edge") ? 1 : 0);
     need("first offers after reset", cov_first_pick, (mode == "order") ? 20 : 0);
-    need("round-robin wraps", cov_wrap, 1);
+    need("passed over, not ready", cov_passed_over, 1);
+    need("offers of a passed bank", cov_kept_place, (mode == "order") ? 20 : 1);
+    need("re-joins past a queued bank", cov_rejoin, (mode == "order") ? 20 : 1);
+    need("offers past a re-joined bank", cov_rejoin_passed, (mode == "order") ? 20 : 1);
+    need("banks joining together", cov_join_together, (mode == "order") ? 0 : 1);
     need("offers not taken", cov_offer_declined, (mode == "order") ? 0 : 1);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
