@@ -212,6 +212,64 @@ module lh_mit_formal (
       .idle(idle)
   );
 
+  // request order of the two banks, with bank 1 at the back after reset and after a joint join
+  wire [BANKS-1:0] order_join;
+  wire [BANKS-1:0] victim_left;
+  wire [BANKS-1:0] offer_ready = u_mit.head_ready & act_allowed;
+  wire offer_bank = mit_cmd[`LH_C_BANK];
+  reg back_reg;
+  reg back_by_act_reg;
+  reg [BANKS-1:0] passed_reg;
+
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_join
+      assign order_join[gb] = (row_act && cmd0_mit_reg && (row_bank == gb)) ||
+          (trig_valid && (bank_hist[2] == gb) && !mit_hist[2] && (u_mit.g_bank[gb].count_reg == 3'd0));
+      assign victim_left[gb] = u_mit.g_bank[gb].has_head && !u_mit.g_bank[gb].exhausted;
+    end
+  endgenerate
+
+  // a bank with a victim left that is passed over at the front while not ready
+  wire [BANKS-1:0] passed_now = {BANKS{mit_valid}} & victim_left & ~offer_ready &
+      {!back_reg && (offer_bank == 1'b0), back_reg && (offer_bank == 1'b1)};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_reg <= 1'b1;
+      back_by_act_reg <= 1'b0;
+      passed_reg <= {BANKS{1'b0}};
+    end else begin
+      if (order_join[1]) begin
+        back_reg <= 1'b1;
+        back_by_act_reg <= row_act && cmd0_mit_reg && !order_join[0] && (u_mit.g_bank[0].count_reg != 3'd0);
+      end else if (order_join[0]) begin
+        back_reg <= 1'b0;
+        back_by_act_reg <= row_act && cmd0_mit_reg && (u_mit.g_bank[1].count_reg != 3'd0);
+      end
+      passed_reg <= (passed_reg | passed_now) & ~order_join;
+    end
+  end
+
+`ifdef SERVE
+  a_order_state :
+  assert property (@(posedge clk) !rst_n || (u_mit.g_order[0].g_pair[1].pair_reg == !back_reg));
+
+  a_offer_first :
+  assert property (@(posedge clk) !rst_n || !(&offer_ready) || (mit_valid && (offer_bank != back_reg)));
+`endif
+
+  c_passed_over :
+  cover property (@(posedge clk) rst_n && (|passed_now));
+
+  c_kept_place :
+  cover property (@(posedge clk) rst_n && (&offer_ready) && passed_reg[offer_bank]);
+
+  c_rejoin_passed :
+  cover property (@(posedge clk) rst_n && (&offer_ready) && back_by_act_reg);
+
+  c_join_together :
+  cover property (@(posedge clk) rst_n && (&order_join));
+
   // shadow of every queue with the time since the trigger's ACT, victims served and rows owed
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_shadow
