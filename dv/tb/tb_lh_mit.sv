@@ -243,7 +243,7 @@ module tb_lh_mit;
   int order_set[$];
   bit first_offer;
 
-  // request order history: passed over since the last join, and banks passed by a re-join
+  // request order history for the covers
   bit passed_over[Banks];
   logic [Banks-1:0] overtaken[Banks];
 
@@ -419,7 +419,8 @@ module tb_lh_mit;
       if (ready > 1) cov_first_pick++;
       first_offer = 1'b0;
 
-      // a round's banks joined in the order of their demand ACTs, apart from the model's order
+      // the round's queues took their entries in the order of its demand ACTs, so the first
+      // offer is checked once more without the model's order
       if (order_rounds) begin
         int first = -1;
         foreach (order_set[i]) begin
