@@ -1330,9 +1330,12 @@ lh_rh      34,234   10,182.4  22     tracker words in 128x64 tiles (6,256.8 with
                                      word registers, ``lh_rh_update`` (10,518
                                      cells, 1,094.8) with 24 tag compares and
                                      the decrement of every count
-lh_mit     125,132  15,770.8  0      64 four-entry mitigation queues, each entry
-                                     with its victim range (low, high and
-                                     aggressor rows), compares and adders
+lh_mit     128,438  14,863.9  0      64 four-entry mitigation queues with a
+                                     victim range (low and high rows) for the
+                                     head only and one range calculation per
+                                     bank, the 2,016 pair flops of the request
+                                     order and its 64-bank offer, 9,314 flops
+                                     in all (3,390 of the area)
 lh_ref     1,041    130.9     0
 lh_sched   279,348  32,644.3  13     per-bank views of the row picker
                                      (``lh_sched_row``, 107,348 cells,
@@ -1345,9 +1348,10 @@ lh_sched   279,348  32,644.3  13     per-bank views of the row picker
 The lh_sched figure was measured when each of the 64 banks of the row picker
 compared the bank of all 96 queue entries and found two and three hits with
 two 96-bit subtractions, and before the half age matrices, the urgency-chain
-decoders and the shared scrub compare. The lh_mit figure was measured with
-the round-robin offer and a victim range in every queue entry, before the
-request order and the range of the head entry only. The tracker, timers and
+decoders and the shared scrub compare. The lh_mit figure is from the request
+order and the head-only victim range. It was 125,132 cells and 15,770.8 with
+the round-robin offer and a victim range in every entry, so the two changes
+together add cells but save area. The tracker, timers and
 mitigation queues above are replicated once per sub-bank or bank, so their
 cost grows with the bank count of the build.
 
