@@ -209,8 +209,6 @@ m028   lh_rh      data     KILLED      ``lh_rh_random``, trigger against the C
 m029   lh_rh      data     KILLED      ``lh_rh_random``, outputs in reset
 m030   lh_rh      data     SURVIVED    equivalent (eqy), waived
 m031   lh_mit     data     KILLED      ``lh_mit_order``, offer of the wrong bank
-m032   lh_mit     data     KILLED      ``lh_mit_order``, offer against the
-                                       model's request order
 m033   lh_mit     data     KILLED      ``lh_mit_order``, ``bank_hold`` against
                                        the model
 =====  =========  =======  ==========  ==================================================
@@ -254,20 +252,13 @@ word ignores the index there, so the PHY ports do not change, but the bound
 checker of ``lh_ref`` requires the index to be 0 outside same-bank mode, and
 ``subch_ref_ab`` runs in that mode.
 
-The rows of ``lh_mit`` (m031 to m033) follow their lines after the head-only
-victim range and the request order of the offer. The request order removed the
-round-robin pointer whose reset value m032 mutated. Its row was moved by hand
-to the join of the request order (``enqueue``), with the text that the
-operator list gives for that line, so that the unit keeps a row on its offer
-order. The new line drops the empty-queue condition, so a bank joins only with
-its mitigation ACTs. The reset value of the pair flops was not taken instead,
-because every bank with work joins after reset, so the reset order is never
-seen. Their tests are the modes of the unit testbench ``tb_lh_mit``,
-``lh_mit_order`` first, because its rounds make banks join in a shuffled order
-and offer them with a choice of banks. Each row was killed by
-``lh_mit_order`` within its first 70 cycles. The three rows took 4 minutes
-with ``MUTANT_JOBS=3`` at a load average of about 12, with the baselines taken
-from ``build/results``.
+The rows of ``lh_mit`` follow their lines after the head-only victim range
+and the request order of the offer. The request order removed the round-robin
+pointer whose reset value m032 mutated, so m032 left the table, and the script
+drew m034 for ``lh_mit`` in its place. Their tests are the modes of the unit
+testbench ``tb_lh_mit``, ``lh_mit_order`` first, because its rounds make banks
+join in a shuffled order and offer them with a choice of banks. m031 and m033
+were killed by ``lh_mit_order`` within its first 70 cycles.
 
 CI time
 -------
