@@ -211,6 +211,8 @@ m030   lh_rh      data     SURVIVED    equivalent (eqy), waived
 m031   lh_mit     data     KILLED      ``lh_mit_order``, offer of the wrong bank
 m033   lh_mit     data     KILLED      ``lh_mit_order``, ``bank_hold`` against
                                        the model
+m034   lh_mit     control  SURVIVED    equivalent by reasoning, not proved,
+                                       not waived
 =====  =========  =======  ==========  ==================================================
 
 m016 turns ``RANKS > 1`` into ``RANKS >= 1`` in the local parameter
@@ -259,6 +261,14 @@ drew m034 for ``lh_mit`` in its place. Their tests are the modes of the unit
 testbench ``tb_lh_mit``, ``lh_mit_order`` first, because its rounds make banks
 join in a shuffled order and offer them with a choice of banks. m031 and m033
 were killed by ``lh_mit_order`` within its first 70 cycles.
+
+m034 resets ``mit_stage2_reg`` to ones. That register only delays the retire
+of a head entry while a mitigation ACT is still being counted, and in the
+first cycle after reset, the only cycle in which the mutant differs, no queue
+holds an entry, so no output can differ. No miter has been written for it yet,
+so the row is not proved equivalent, and two waivers are already taken. The
+rows of ``lh_mit`` therefore stay out of CI until m034 is proved equivalent or
+the unit gets a further live row.
 
 CI time
 -------
