@@ -273,10 +273,11 @@ the unit gets a further live row.
 CI time
 -------
 
-CI runs the rows of lh_map, lh_csr, lh_ecc, lh_axi, lh_ref, lh_phy, lh_bank,
-lh_rh and lh_mit. The rows of lh_sched are all killed except m026, which is
-the third equivalent row and cannot be waived while m016 and m030 hold the two waivers,
-so lh_sched stays out of CI.
+CI runs the rows of lh_map, lh_csr, lh_ecc, lh_axi, lh_ref, lh_phy, lh_bank
+and lh_rh. The rows of lh_sched are all killed except m026, which is the third
+equivalent row and cannot be waived while m016 and m030 hold the two waivers,
+so lh_sched stays out of CI. lh_mit stays out of CI for the same reason while
+m034 survives.
 
 The time added by lh_ref, lh_phy, lh_bank and lh_rh was measured with
 ``MUTANT_JOBS=1 scripts/mutants.sh run`` on their eleven rows, on the shared
