@@ -1412,23 +1412,47 @@ lh_mit     128,438  14,863.9  0      64 four-entry mitigation queues with a
                                      order and its 64-bank offer, 9,314 flops
                                      in all (3,390 of the area)
 lh_ref     1,041    130.9     0
-lh_sched   279,348  32,644.3  13     per-bank views of the row picker
-                                     (``lh_sched_row``, 107,348 cells,
-                                     10,310.9), read and write queues with
-                                     their compare arrays (60,045 and 57,282
-                                     cells), two age matrices (24,947 cells),
-                                     five pickers (26,517 cells)
+lh_sched   231,254  27,880.3  13     row picker (``lh_sched_row``, 65,525
+                                     cells, 7,037.3) with one bank decode per
+                                     entry and a registered hit count per bank,
+                                     read and write queues with their compare
+                                     arrays (61,841 and 58,130 cells), two half
+                                     age matrices (13,932 cells), five pickers
+                                     (26,209 cells)
 =========  =======  ========  =====  ============================================
 
-The lh_sched figure was measured when each of the 64 banks of the row picker
-compared the bank of all 96 queue entries and found two and three hits with
-two 96-bit subtractions, and before the half age matrices, the urgency-chain
-decoders and the shared scrub compare. The lh_mit figure is from the request
+The lh_sched figure was measured before the per-port bank limit of the
+insertion stage and the power wiring of the scheduler, which add a few hundred
+flops. Before the changes to the row picker, the age matrices and the
+urgency chain it was 279,348 cells and 32,644.3, with 107,348 cells in the
+per-bank views of the row picker. The lh_mit figure is from the request
 order and the head-only victim range. It was 125,132 cells and 15,770.8 with
 the round-robin offer and a victim range in every entry, so the two changes
 together add cells but save area. The tracker, timers and
 mitigation queues above are replicated once per sub-bank or bank, so their
 cost grows with the bank count of the build.
+
+``make synth-unit`` also times the unit at the slow corner (WC) at 3,125 ps
+under ``syn/unit.sdc``, which gives every input and every output 30% of the
+period. The figures below are from netlists mapped with the ABC area script,
+before placement and without wires, so they are pessimistic for logic depth
+and optimistic for wire delay.
+
+=========  =======  ===========  =====================================
+unit       cells    worst slack  worst path
+=========  =======  ===========  =====================================
+lh_rh      33,652   +1,019.5 ps  ``act_valid`` to ``idle``
+lh_phy     11,849   +1,347.7 ps  ``cfg_lat_wl`` to a delay RAM tile
+lh_ecc     36,590   +1,394.0 ps  ``wr_line`` to the encoder flops
+lh_csr     16,736   +535.9 ps    ``s_apb_paddr`` to ``s_apb_pslverr``
+lh_ref     1,041    +912.5 ps    ``cfg_ref_pullin`` to ``ref_pull_ok``
+lh_map     679      +1,709.0 ps  ``cfg_row_bits`` to a parity flop
+lh_axi     92,546   +898.7 ps    ``cfg_throttle_interval`` to
+                                 ``map_valid``
+=========  =======  ===========  =====================================
+
+The lh_axi row was timed before its area changes, and lh_csr before the power
+registers. lh_sched, lh_mit and lh_bank have not been timed.
 
 
 Units not yet built
