@@ -21,6 +21,8 @@ reset.
  s_apb ─► lh_csr (shadow and apply, lock, counters, irq)
           lh_csr_rh (tracker group, fail-closed, telemetry, metering)
           lh_csr_ras (marks, error log, scrub) ──► lh_ecc, lh_scrub per subchannel
+          lh_csr_pm (power) ──► lh_pm per subchannel: PDE/PDX/SRE/SRX in the row slot,
+                                four clock-gate groups, scrub pause, tracker lost
 ```
 ## Features
 
@@ -36,6 +38,8 @@ reset.
   drain, bank-group-aware CAS order, rank switching and an adaptive page
   policy. Partial writes are completed by read-modify-write through a
   four-line merge buffer. One row command and one column command per cycle.
+  A port holds at most four read entries of one bank, so a stream of misses
+  to one bank cannot hold up other ports' reads of that bank.
 - Every DRAM timing constraint as a programmable counter in controller cycles.
 - All-bank and same-bank refresh, normal and fine-granularity modes,
   postponement and pull-in to programmed bounds, temperature rate input.
@@ -57,17 +61,17 @@ reset.
   fail-closed configuration and word parity.
 - Mitigation queues of four entries per bank at blast radius 1 or 2, with the
   hold rule for demand ACTs, widening of the entry in service, and mitigation
-  ACTs in the row picker after a refresh at its bound. Mitigation ACTs are
-  charged to the port that caused them, and a port over its budget is
-  throttled.
+  ACTs in the row picker after a refresh at its bound, served in request
+  order among banks. Mitigation ACTs are charged to the port that caused
+  them, and a port over its budget is throttled.
+- Per-rank precharge power-down and per-subchannel self-refresh on idle
+  timers (`lh_pm`), with refresh stopped in self-refresh, the tracker state
+  treated as lost on exit and the scrub paused. Four clock-gate groups per
+  subchannel (queue, scheduler, tracker, ECC) through `lh_clock_gate`, each
+  enabled by its busy state, every input it can take in the cycle and the
+  active reset.
 - APB4 registers with shadow and apply, a lock bit, event counters, tracker
   telemetry and an interrupt, described for software by `sw/lh_regs.h`.
-
-Power-down, self-refresh and the clock-gate enables (`lh_pm`, `lh_csr_pm`)
-are built and pass their unit tests but are not wired in, so the block does
-not use them and the power registers answer PSLVERR. The scrub's pause input
-is tied low until the power manager drives it. They are listed under known
-issues.
 
 ## Documents
 
@@ -93,6 +97,10 @@ make lint test elab mutants
 `make test-NAME` runs one test. `make model` runs the Murphi models (the
 ordering rules and the tracker pipeline) outside CI, and needs the Debian
 package rumur. `make formal` runs the SymbiYosys proofs outside CI.
+
+`make synth-unit UNIT=NAME` synthesizes one unit with the same flow and
+times it at the slow corner under `syn/unit.sdc`, which gives each input and
+output 30% of the cycle.
 
 `make synth` runs the OpenROAD flow's Yosys synthesis on ASAP7 (needs
 `FLOW_HOME`), times the netlist at the slow corner on data pins and prints
