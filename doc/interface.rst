@@ -1155,7 +1155,8 @@ Refresh, scrub and tracker
 
 Refresh stops while a rank is in self-refresh, where the DRAM refreshes
 itself. The SRX restarts the refresh accounting of the rank as init done does,
-so D(t) and R(t) of `Refresh`_ count from the SRX. A rank in power-down is
+so D(t) and R(t) of `Refresh`_ count from the SRX, and a same-bank refresh
+set starts again at bank index 0. A rank in power-down is
 woken by an owed refresh, so power-down does not change the refresh rules.
 
 The patrol scrub of a subchannel pauses while every rank of the subchannel is

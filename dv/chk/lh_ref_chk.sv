@@ -15,7 +15,8 @@ module lh_ref_chk (
     input logic [2*`LH_RANKS-1:0] ref_sb_bank,
     input logic [  `LH_RANKS-1:0] ref_issue,
     input logic [  `LH_RANKS-1:0] window_tick,
-    input logic [  `LH_RANKS-1:0] interval_end
+    input logic [  `LH_RANKS-1:0] interval_end,
+    input logic [  `LH_RANKS-1:0] ref_stop
 );
 
   logic reset_done;
@@ -56,6 +57,8 @@ module lh_ref_chk (
     a_sb_hold :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !$past(
         ref_issue[r]
+    ) && !$past(
+        ref_stop[r]
     ) && $stable(
         ref_sb[r]
     ) |-> $stable(
