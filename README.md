@@ -118,143 +118,129 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| sequential reads, four ports, full build | 90% of 40.96 GB/s | 92.7% | `make test-top_seq_bw` |
-| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 70.9% | `make test-top_rand_bw` |
+| sequential reads, four ports, full build | 90% of 40.96 GB/s | 92.9% | `make test-top_seq_bw` |
+| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 71.3% | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
-| benign generators (sequential, uniform random, Zipf), tracker-induced commands | 0 | 0 | `make test-top_rh_benign` |
-| bandwidth a benign port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 25.6% | `make test-top_rh_benign_bw` |
+| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 63.5% with metering off, 50.4% under METER_IVL 4,096 and METER_BUDGET 16 (not met) | `make test-top_rh_benign_bw` |
+| the same with 16-line sequential bursts on the benign port | 80% | 50.2% with metering off, 26.4% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
+| benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
+| benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | not met, see known issues | `make test-top_rh_benign` |
+| idle period of 200,000 cycles after traffic: cycles with each gate enable low, tracker RAM accesses | 95%, 0 | not measured yet, see known issues | `make test-top_pm_idle` |
+| patrol scrub pass at ROW_BITS 12, reduced build, interval 4 | every line once, at least N times the interval | 4,194,304 lines in 16,777,280 cycles, one pass event | `make test-lh_scrub` |
 | tracker against its reference model, trigger and event outputs cycle by cycle | no mismatch | no mismatch in 11 tests | `make test-lh_rh_random` and the other `lh_rh_*` tests |
 | ordering model | under 5 minutes | 3,387,462 states, no error, 2 to 3 minutes | `make model` |
 | tracker pipeline model (1 entry, 2 sub-banks, 2 rows, T 3, L 1) | under 5 minutes | 683,620 states, no error, about 2.5 minutes | `make model` |
 
-The reduced build (one subchannel, one rank, 8 banks) runs the same tests. It
-reaches 84.0% of its own peak for sequential reads (`make
-test-top_reduced_seq_bw`) and 28.3% for random traffic (`make
-test-top_reduced_rand_bw`).
+The reduced build (one subchannel, one rank, 8 banks) runs the same tests
+except the tracker modes and the idle mode. It reaches 84.6% of its own peak
+for sequential reads (`make test-top_reduced_seq_bw`) and 27.9% for random
+traffic (`make test-top_reduced_rand_bw`).
 
-`make formal` proves on the RTL, by k-induction, that in a LIGHT sub-bank no
-row gets 2T ACTs since its last count trigger and the window boundary before
-the last one, and in a LIGHT or OVERLAP sub-bank no row gets T since its last
-count trigger or boundary (`lh_rh` at 4 entries, 2 and 4 sub-banks, 16 rows, T
-of 8, sampling free). For `lh_mit` at two banks and 16 rows, under a model of
-the row picker and bank timers, it proves that no trigger is dropped, that a
-retiring entry has activated every victim of its trigger, and that every entry
-retires within the mitigation bound with the model's timing in place of the
-DRAM terms. It also still proves the algorithm model in `formal/lh_rh_seq.v`.
-The assumptions and gaps are listed in the verification document.
+`make formal` (outside CI) proves `lh_mit` at two banks and 16 rows, under a
+model of the row picker and bank timers, by k-induction at depth 10 or 16:
+no trigger is dropped, a retiring entry has activated every victim of its
+trigger, every entry retires within the mitigation bound with the model's
+timing in place of the DRAM terms, and the offer follows the request order.
+It also proves the algorithm model in `formal/lh_rh_seq.v`. The `lh_rh`
+proof now takes the expected mode from the harness's own model of the
+watched sub-bank, and its induction does not close yet, so `make formal`
+fails. The assumptions and gaps are listed in the verification document.
 
-Synthesis on ASAP7 at 320 MHz is set up (`make synth`), but neither the full
-nor the reduced build has been synthesized to the end, so their cell count,
-area and slack are not measured. Single units were synthesized with `make
-synth-unit`, which runs the same flow on one unit without timing. `lh_ecc`,
-`lh_phy`, `lh_csr` and `lh_map` have not been synthesized with it. Layout has not been run. Line and
+Synthesis on ASAP7 at 320 MHz: single units are synthesized and timed with
+`make synth-unit`, at the slow corner, before placement and without wires,
+with the ABC area script, whose slack is pessimistic. Every unit timed meets
+320 MHz there. The full build has not been synthesized to the end, so its
+cell count, area and slack are not measured. Layout has not been run. Line and
 branch coverage are not run yet.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | worst setup slack at 320 MHz, slow corner, full build | 0 or more | not measured | `make synth` |
 | cells and area, full build | none set | not measured | `make synth` |
-| lh_axi, one copy | none set | 92,546 cells, 14,976.7 um2 with 37 tiles | `make synth-unit UNIT=lh_axi` |
-| lh_bank, one copy | none set | 51,813 cells, 5,850.7 um2 | `make synth-unit UNIT=lh_bank` |
-| lh_rh, one copy | none set | 34,234 cells, 10,182.4 um2 with 22 tiles | `make synth-unit UNIT=lh_rh` |
-| lh_mit, one copy | none set | 125,132 cells, 15,770.8 um2 | `make synth-unit UNIT=lh_mit` |
-| lh_ref, one copy | none set | 1,041 cells, 130.9 um2 | `make synth-unit UNIT=lh_ref` |
-| lh_sched, one copy | none set | 279,348 cells, 32,644.3 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | none set | 231,254 cells, 27,880.3 um2 with 13 tiles (was 279,348) | `make synth-unit UNIT=lh_sched` |
+| lh_mit, one copy | none set | 128,438 cells, 14,863.9 um2 (was 125,132) | `make synth-unit UNIT=lh_mit` |
+| lh_axi, one copy | none set | 58,382 cells, 12,054.9 um2 with 43 tiles (was 92,546) | `make synth-unit UNIT=lh_axi` |
+| lh_bank, one copy | none set | 35,213 cells, 4,232.7 um2 (was 51,813) | `make synth-unit UNIT=lh_bank` |
+| lh_ecc, one copy | none set | 36,590 cells, worst slack +1,394.0 ps | `make synth-unit UNIT=lh_ecc` |
+| lh_rh, one copy | none set | 33,652 cells, worst slack +1,019.5 ps | `make synth-unit UNIT=lh_rh` |
+| lh_csr | none set | 16,736 cells, worst slack +535.9 ps (before the power registers) | `make synth-unit UNIT=lh_csr` |
+| lh_phy, one copy | none set | 11,849 cells, worst slack +1,347.7 ps | `make synth-unit UNIT=lh_phy` |
+| lh_ref, one copy | none set | 1,041 cells, worst slack +912.5 ps | `make synth-unit UNIT=lh_ref` |
+| lh_map, one copy | none set | 679 cells, worst slack +1,709.0 ps | `make synth-unit UNIT=lh_map` |
 
 ## Known issues
 
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and CI reports them as skipped. At the time of writing:
 
-- `top_rh_benign_bw`: the benign port keeps 25.6% of its unattacked
-  bandwidth beside the 28-row many-sided attack, against the target of 80%.
-  It kept 39.5% before the tracker was wired in, so most of the loss comes
-  from how the scheduler serves the attacker's single-bank stream. That cause
-  is not found yet.
-- `top_rh_back_to_back`: the scoreboard, the bound checks and the oracle find
-  no error, but the test's own check sees no two ACTs to one sub-bank two
-  cycles apart, so its traffic does not reach that corner case.
-- `top_rh_meter`: a throttled port admitted 1,672 lines in a throttled span
-  where the test allows 1,600. The test's slack of 16 lines per span for
-  reads buffered ahead of the line splitter is an assumption, not a figure of
-  the specification, and which side is wrong is not decided yet.
-- `top_reduced_seq_bw`: 84.0% of the reduced build's own peak, below the 90%
+- The benign-port target is missed (figures above). A port may now hold only
+  four read entries of one bank, which raised the random benign port from
+  25.6% to 63.5%. Its mean wait per line is now nearly the same with and
+  without the attack, but it keeps fewer reads in flight in the attacked
+  subchannel, which is not explained yet. Under metering the benign port does
+  worse, because its own sampled ACTs to the attacked sub-bank are charged to
+  it.
+- Benign traffic over full-length windows: at the reset T 4,096 and L 2,048,
+  chosen by the rule of the interface specification, uniform random traffic
+  stays LIGHT, but the sequential and Zipf generators of the C model trigger.
+  The model's sequential stream opens a row many times per window (up to 1,303
+  ACTs of one row), so its page behaviour may not match the block's, which
+  has not been checked. `top_rh_benign`, which now scales T and L by the same
+  rule to its short window, triggers mitigation as the model predicts, and
+  then `lh_mit_chk` sees a bank wait longer than one victim term of the
+  mitigation bound.
+- The mitigation bound is argued from the request order among banks, not
+  proved with the real arbitration. The argument does not charge the PRE of a
+  bank that passes another, and `top_rh_benign` above breaks the bound once.
+- `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
+  with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
+  sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
+- The power modes that enter self-refresh stopped on a refresh checker that
+  did not allow the same-bank index to restart at self-refresh entry. The
+  specification now says it restarts and the checker allows it, but those
+  modes, and so the idle figure, have not been rerun since. The ECC counter
+  modes failed after the PHY inputs were registered, which moved every ECC
+  event one cycle later. The specification and the chipkill monitor follow
+  that now, but the modes have not been rerun since.
+- `top_reduced_seq_bw`: 84.6% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
-- `make formal` (outside CI): see below.
+- `make formal` fails: the `lh_rh` induction does not close with the harness
+  model (see the verification document).
 
 Other known weaknesses and gaps:
 
-- Power-down, self-refresh and clock gating are unit-tested only: `lh_pm` is
-  not wired into the subchannel, the row picker or `lh_csr`, `cg_test_en` is
-  not used yet, and the idle target is not measured. The patrol scrub's pause
-  input is tied low, so the scrub does not pause yet.
-- No test completes a patrol scrub pass. The smallest configuration has 2^22
-  lines per subchannel (reduced build) and the scrub keeps one line
-  outstanding, so `IRQ_STATUS.SCRUB_PASS` is not checked.
+- The full build has not been synthesized to the end. A `make synth` of the
+  RTL before the area changes ran for an hour and 47 minutes, still in
+  Yosys's generic synthesis on a machine shared with other builds, and was
+  stopped, so no slack of the whole block is known. The unit figures above
+  have no wire load, so they do not show that the tracker update stage, the
+  scheduler's pick or the W path of a port will hold after layout. lh_sched,
+  lh_mit and lh_bank have not been timed.
+- lh_mit did not shrink: keeping a victim range for the head entry only saves
+  area, but the request order of the offer adds 2,016 flops, and the per-bank
+  range calculation keeps the cell count at 128,438.
+- The per-bank limit of four reads per port applies to reads only. A
+  write-based attack on one bank has not been measured, and the Murphi
+  ordering model does not include the limit.
+- Three mutant rows are equivalent to the RTL: m016 and m030 unconditionally
+  (eqy), and m026 only while init done does not fall without a reset (a miter
+  proved by sby). m016 and m030 take the two waivers, so lh_sched, whose rows
+  are otherwise all killed, does not run its mutants in CI. m034 of lh_mit
+  survives and is equivalent by reasoning (it changes a reset value that no
+  output can see), without a proof yet, so lh_mit does not run its rows in CI
+  either. See `doc/verification_mutants.rst`.
+- The tracker's reset configuration cannot follow the window rule in the
+  reduced build, which would need T of about 16,000, beyond the 13-bit count
+  field.
+- lh_phy is not clock-gated, because its write-data delay shares the module
+  with logic that must run every cycle.
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
-- The tracker's reset configuration (T 2048, L 512) spills uniform random
-  benign traffic into HEAVY over a full 32 ms window by reasoning (about 12,800
-  ACTs reach L, and a sub-bank can see about 26,800 in a window at the random
-  bandwidth). The tests use short windows and do not show this.
-- Tracker stage C (24 tag compares, entry select, decrement-all) meets 320 MHz
-  in a stand-alone synthesis of that stage only after buffering, with 30 ps of
-  slack; with real wires it is expected to fail.
-- `make formal` fails. `lh_mit` used to serve a mitigation ACT against a head
-  low end that a widening trigger lowered in the cycle of the offer, so the
-  new lowest victim was never activated (task `lh_mit_formal serve`). A bank
-  is no longer offered in the cycle of its own widening, and `serve` now
-  passes by k-induction. Task `served` (abc pdr) did not decide within its
-  240-second limit after the fix, and the cover task fails because its cover
-  of a widening in the cycle of a taken offer can no longer be reached. The
-  cover has not been rewritten yet.
-- The formal proofs of `lh_rh` take the LIGHT, OVERLAP and HEAVY conditions
-  from the tracker's own mode, fix T at 8 and use one rank. The proof of
-  `lh_mit` replaces the scheduler and the bank timers by a model without
-  refresh and never queues more than two entries in a bank. The mitigation
-  bound twins in `lh_mit_chk` run in every top-level test, with the bound of
-  the interface specification (a REFSB is charged as a REFAB there).
-- Three mutant rows are equivalent to the RTL: m016 and m030 unconditionally
-  (eqy), and m026 only while init done does not fall without a reset (a miter
-  proved by sby). Two waivers are allowed, so m016 and m030 are waived and
-  lh_sched, whose rows are otherwise all killed, does not run its mutants in
-  CI. The lh_mit rows are drawn but not run yet: their tests now pass, but
-  each row needs its own top-level build of about 20 minutes. See
-  `doc/verification_mutants.rst`.
-- The mitigation bound of the interface specification is argued from the
-  row picker's order, not proved. Round-robin order among the banks with
-  mitigation work may let a bank of another rank or bank group go first more
-  than once while `T_RRD_S`, `T_RRD_L` or `T_FAW` holds a bank back.
-  `lh_mit_chk` checks the bound for every entry, but only in the
-  configurations that the tests run.
-- `make synth` has not completed on either build, so no failing path is known
-  and none has been fixed. The longest expected paths are
-  the scheduler's pick (issue-register masks, 64-entry readiness select and
-  age order, now also the mitigation hold), tracker stage C, and the W path
-  of a port (WREADY to the per-transaction counters). `rd_phy_err` has a
-  short combinational path from `m_phy_rdata_valid`.
-- The first full-build synthesis ran for hours for two reasons. read_slang
-  made every unpacked array a memory with one write port per unrolled
-  assignment, most of them in lh_mit and the scheduler queues, and ABC's speed
-  script repeats its choice computation six times, which is slow on the
-  replicated per-bank logic of lh_bank and lh_mit. The flow now reads without
-  implicit memories and maps with the ABC area script. The area script trades
-  some delay for run time, so the slack it reports is pessimistic.
-- Synthesis is large for a controller. One copy of lh_sched is 279,348 cells,
-  107,348 of them in the per-bank views of the row picker. One copy of
-  lh_bank is 51,813 cells because each of its 277 timers has its own
-  subtractor and compare, and one copy of lh_mit is 125,132 cells for its 64
-  four-entry queues. The Yosys run of lh_sched alone took 36 minutes, most of
-  it in ABC on the row picker. The full build
-  is far past the 40,000 cells at which layout moves to the reduced build.
-- The transaction table of `lh_axi_ar` (64 entries of 88 bits) is held in
-  flops, although arrays over 4,096 bits belong in the RAM wrapper. The
-  address field is read at three indices in one cycle, so the table does not
-  fit one 1R1W tile as it stands.
 - `make pnr` is not written yet. Coverage is not run.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- CI takes longer than the ten minutes aimed at, mostly in Verilator builds of
-  the subchannel and top-level testbenches.
+- CI takes far longer than the ten minutes aimed at. The top-level testbench,
+  which holds every mode, compiles to one C++ file of about 13 MB that takes
+  about half an hour to compile, and the two builds of it dominate the CI time.
