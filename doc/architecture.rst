@@ -1136,7 +1136,7 @@ command is issued for a rank that was asleep.
 The terms below are formed in every cycle from the registered state and the
 inputs of that cycle.
 
-===============  =======================================================
+===============  ==============================================================
 term             definition
 ===============  ==============================================================
 wake[r]          ``rank_work[r]`` or ``mit_work[r]`` or ``ref_due[r]``

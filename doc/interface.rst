@@ -596,7 +596,7 @@ with auto-precharge). Value 3 behaves as 0.
 Tracker, mitigation and metering (shadowed, group TRACKER)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=======  ============  ===============================================  ====
+=======  ============  ===============================================  ===========
 offset   name          fields                                           reset
 =======  ============  ===============================================  ===========
 0x140    RH_CFG        1:0 RADIUS (blast radius, 1 or 2)                1

@@ -223,17 +223,17 @@ applied to the tables at once and each ACT is counted when it reaches stage C.
 Contents
 --------
 
-=========================  =====  =============================================
-quantity                   value  note
-=========================  =====  =============================================
-sub-banks                  2      one rank
-rows per sub-bank          2      one more than the table, so entries collide
+=========================  ======  =============================================
+quantity                   value   note
+=========================  ======  =============================================
+sub-banks                  2       one rank
+rows per sub-bank          2       one more than the table, so entries collide
 table entries              1
 T, L                       3, 1
 age                        0 to 2
-ACTs per cycle             1      any sub-bank and row, or none
-parity events              any    ``RH_INJECT`` and a stored word going bad
-=========================  =====  =============================================
+ACTs per cycle             1       any sub-bank and row, or none
+parity events              any     ``RH_INJECT`` and a stored word going bad
+=========================  ======  =============================================
 
 Rows and sub-banks are scalarsets, so rumur reduces the states by symmetry.
 Words that no later stage C can read, and every copy of a word that has seen
@@ -296,8 +296,8 @@ Results
 run                                              states        time     result
 ===============================================  ============  =======  ==================================
 ``make model`` (as specified)                    683,620       136 s    no error
-2 entries and 3 rows, injected error carried     338           <1 s     ``an ACT counted on a word with a
-by the forwarded copies and required of the                             parity error without finding it``
+2 entries and 3 rows, injected error carried     338           <1 s     error: an ACT counted on a word
+by the forwarded copies and required of the                             with a parity error, not found
 next ACT (the ``RH_INJECT`` register text)
 2 entries and 3 rows, ``RH_INJECT`` left out     over 2.4 M    >330 s   stopped, no error so far
 2 entries and 3 rows, injected error carried     over 5.6 M    >600 s   stopped, no error so far
