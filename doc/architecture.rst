@@ -1453,15 +1453,3 @@ lh_axi     92,546   +898.7 ps    ``cfg_throttle_interval`` to
 
 The lh_axi row was timed before its area changes, and lh_csr before the power
 registers. lh_sched, lh_mit and lh_bank have not been timed.
-
-
-Units not yet built
--------------------
-
-The device model of the testbench does not yet check the power timing of the
-interface specification in nCK (tPD, tCPDED, tXP, tCSL, tXS, tXS_DLL) or the
-precharge and refresh state at PDE as it does at SRE. The disturbance oracle
-needs a rule across self-refresh, where the DRAM refreshes rows in an order
-that the controller does not see, and the safe rule keeps every victim's
-count. Top-level tests of entry, exit and reset in each power state are not
-written yet. The idle target is measured by the top-level mode ``pm_idle``.
