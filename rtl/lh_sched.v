@@ -108,6 +108,7 @@ module lh_sched #(
   wire port_rd_take;
   wire [1:0] port_rd_take_port;
   wire [BANK_IDX_W-1:0] port_rd_take_bank;
+  wire hold_empty;
 
   lh_sched_ins u_ins (
       .clk(queue_clk),
@@ -134,7 +135,8 @@ module lh_sched #(
       .rd_insert_req(rd_insert_req),
       .wr_insert(wr_insert),
       .wr_insert_port(wr_insert_port),
-      .wr_insert_req(wr_insert_req)
+      .wr_insert_req(wr_insert_req),
+      .hold_empty(hold_empty)
   );
 
   // scrub insertion, only in a cycle without a port insertion of its kind
@@ -526,6 +528,6 @@ module lh_sched #(
   assign cmd0_port = cmd0_port_reg;
   assign cmd1 = cmd1_reg;
   assign rd_tag = rd_tag_reg;
-  assign idle = rq_empty & wq_empty;
+  assign idle = rq_empty & wq_empty & hold_empty;
 
 endmodule

@@ -28,7 +28,8 @@ module lh_sched_ins #(
     output reg  [`LH_RQ_W-1:0]          rd_insert_req,
     output reg                          wr_insert,
     output reg  [1:0]                   wr_insert_port,
-    output reg  [`LH_WQ_W-1:0]          wr_insert_req
+    output reg  [`LH_WQ_W-1:0]          wr_insert_req,
+    output wire                         hold_empty
 );
 
   wire [`LH_PORTS*2-1:0] rd_class;
@@ -37,14 +38,16 @@ module lh_sched_ins #(
   wire [`LH_PORTS-1:0]   wr_blocked;
   wire [`LH_PORTS-1:0]   rd_grant;
   wire [`LH_PORTS-1:0]   wr_grant;
-  wire [`LH_PORTS-1:0]   rd_bank_full;
+  wire [`LH_PORTS-1:0]   rd_request;
+  wire [`LH_PORTS-1:0]   rd_offer;
+  wire [`LH_PORTS*`LH_RQ_W-1:0] rd_offer_req;
 
   genvar p;
   generate
     for (p = 0; p < `LH_PORTS; p = p + 1) begin : g_port
-      assign rd_class[p*2+:2] = rd_voq_req[p*`LH_RQ_W+`LH_RQ_CLASS+:2];
+      assign rd_class[p*2+:2] = rd_offer_req[p*`LH_RQ_W+`LH_RQ_CLASS+:2];
       assign wr_class[p*2+:2] = wr_voq_req[p*`LH_WQ_W+`LH_WQ_CLASS+:2];
-      assign rd_blocked[p] = ~run | rq_full | (rd_port_count[p*7+:7] >= cfg_port_cap_rd) | rd_bank_full[p];
+      assign rd_blocked[p] = ~run | rq_full | (rd_port_count[p*7+:7] >= cfg_port_cap_rd) | ~rd_offer[p];
       assign wr_blocked[p] = ~run | wq_full | (wr_port_count[p*6+:6] >= cfg_port_cap_wr);
     end
   endgenerate
@@ -74,18 +77,103 @@ module lh_sched_ins #(
     end
   end
 
+  // hold slots per port
+  // a read head whose bank is at BANK_CAP moves to a hold slot of its port, so that the port's
+  // later reads to other banks keep entering the queue. The port offers its oldest read whose
+  // bank is below BANK_CAP. Slots are kept in age order and every one is older than the head,
+  // so reads of one bank still enter in VOQ order.
+  localparam HOLD_DEPTH = 4;
+  localparam HOLD_IDX_W = 2;
+  localparam [HOLD_IDX_W:0] HOLD_FULL = HOLD_DEPTH;
+
+  wire [`LH_PORTS-1:0] hold_any;
+
   generate
-    for (p = 0; p < `LH_PORTS; p = p + 1) begin : g_bank_cap
+    for (p = 0; p < `LH_PORTS; p = p + 1) begin : g_hold
       wire [1:0] port_index = p;
-      wire [BANK_IDX_W-1:0] head_bank = rd_voq_req[p*`LH_RQ_W+`LH_RQ_ADDR+`LH_A_BANK+:BANK_IDX_W];
-      assign rd_bank_full[p] = bank_count_reg[{port_index, head_bank}] >= BANK_CAP;
+      wire [`LH_RQ_W-1:0] head_req = rd_voq_req[p*`LH_RQ_W+:`LH_RQ_W];
+      wire [BANK_IDX_W-1:0] head_bank = head_req[`LH_RQ_ADDR+`LH_A_BANK+:BANK_IDX_W];
+      wire head_full = bank_count_reg[{port_index, head_bank}] >= BANK_CAP;
+      wire head_open = rd_voq_valid[p] & ~head_full;
+
+      reg [`LH_RQ_W-1:0] hold_req_reg[0:HOLD_DEPTH-1];
+      reg [`LH_RQ_W-1:0] hold_req_next[0:HOLD_DEPTH-1];
+      reg [HOLD_IDX_W:0] hold_count_reg;
+      reg [HOLD_IDX_W:0] hold_count_next;
+      reg [HOLD_IDX_W:0] park_index;
+      reg [HOLD_DEPTH-1:0] hold_pick;
+      reg [HOLD_DEPTH-1:0] hold_shift;
+      reg [`LH_RQ_W-1:0] hold_pick_req;
+      reg hold_found;
+      reg hold_below;
+      reg [BANK_IDX_W-1:0] hold_bank;
+      integer h;
+
+      wire park = run & rd_voq_valid[p] & head_full & (hold_count_reg < HOLD_FULL);
+      wire take = rd_grant[p] & hold_found;
+
+      // oldest open slot
+      always @* begin
+        hold_pick = {HOLD_DEPTH{1'b0}};
+        hold_found = 1'b0;
+        hold_pick_req = {`LH_RQ_W{1'b0}};
+        for (h = 0; h < HOLD_DEPTH; h = h + 1) begin
+          hold_bank = hold_req_reg[h][`LH_RQ_ADDR+`LH_A_BANK+:BANK_IDX_W];
+          if (!hold_found && (h < hold_count_reg) && (bank_count_reg[{port_index, hold_bank}] < BANK_CAP)) begin
+            hold_pick[h] = 1'b1;
+            hold_found = 1'b1;
+            hold_pick_req = hold_req_reg[h];
+          end
+        end
+      end
+
+      // close the gap of a taken slot, then park the head behind the rest
+      always @* begin
+        hold_shift = {HOLD_DEPTH{1'b0}};
+        hold_below = 1'b0;
+        for (h = 0; h < HOLD_DEPTH; h = h + 1) begin
+          hold_below = hold_below | hold_pick[h];
+          hold_shift[h] = take & hold_below;
+        end
+        for (h = 0; h < HOLD_DEPTH - 1; h = h + 1) begin
+          hold_req_next[h] = hold_shift[h] ? hold_req_reg[h+1] : hold_req_reg[h];
+        end
+        hold_req_next[HOLD_DEPTH-1] = hold_req_reg[HOLD_DEPTH-1];
+        park_index = hold_count_reg - {{HOLD_IDX_W{1'b0}}, take};
+        if (park) begin
+          hold_req_next[park_index[HOLD_IDX_W-1:0]] = head_req;
+        end
+        hold_count_next = park_index + {{HOLD_IDX_W{1'b0}}, park};
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_count_reg <= {(HOLD_IDX_W + 1) {1'b0}};
+        end else begin
+          hold_count_reg <= hold_count_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        for (h = 0; h < HOLD_DEPTH; h = h + 1) begin
+          hold_req_reg[h] <= hold_req_next[h];
+        end
+      end
+
+      assign hold_any[p] = (hold_count_reg != {(HOLD_IDX_W + 1) {1'b0}});
+      assign rd_request[p] = rd_voq_valid[p] | hold_any[p];
+      assign rd_offer[p] = hold_found | head_open;
+      assign rd_offer_req[p*`LH_RQ_W+:`LH_RQ_W] = hold_found ? hold_pick_req : head_req;
+      assign rd_voq_ready[p] = park | (rd_grant[p] & ~hold_found);
     end
   endgenerate
+
+  assign hold_empty = ~|hold_any;
 
   lh_sched_arb u_rd_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(rd_voq_valid),
+      .request(rd_request),
       .request_class(rd_class),
       .blocked(rd_blocked),
       .cfg_age_cap(cfg_ins_age_cap),
@@ -115,7 +203,7 @@ module lh_sched_ins #(
     for (i = 0; i < `LH_PORTS; i = i + 1) begin
       if (rd_grant[i]) begin
         rd_insert_port = i[1:0];
-        rd_insert_req = rd_voq_req[i*`LH_RQ_W+:`LH_RQ_W];
+        rd_insert_req = rd_offer_req[i*`LH_RQ_W+:`LH_RQ_W];
       end
       if (wr_grant[i]) begin
         wr_insert_port = i[1:0];
@@ -124,7 +212,6 @@ module lh_sched_ins #(
     end
   end
 
-  assign rd_voq_ready = rd_grant;
   assign wr_voq_ready = wr_grant;
 
 endmodule
