@@ -10,6 +10,8 @@ module lh_sched_chk #(
     input logic                       rst_n,
     input logic [`LH_PORTS-1:0]       rd_voq_valid,
     input logic [`LH_PORTS-1:0]       rd_voq_ready,
+    input logic [`LH_PORTS*`LH_RQ_W-1:0] rd_voq_req,
+    input logic [`LH_PORTS-1:0]       rd_park,
     input logic [`LH_PORTS-1:0]       wr_voq_valid,
     input logic [`LH_PORTS-1:0]       wr_voq_ready,
     input logic [`LH_PORTS-1:0]       wr_data_valid,
@@ -24,6 +26,7 @@ module lh_sched_chk #(
     // queue state
     input logic                       rd_insert,
     input logic [1:0]                 rd_insert_port,
+    input logic [`LH_RQ_W-1:0]        rd_insert_req,
     input logic [`LH_RQ_IDX_W-1:0]    rq_free_idx,
     input logic                       wr_insert,
     input logic [`LH_WQ_IDX_W-1:0]    wq_free_idx,
@@ -80,8 +83,36 @@ module lh_sched_chk #(
   // handshakes
   logic [`LH_PORTS-1:0] wr_ready_q;
   always @(posedge clk) wr_ready_q <= wr_voq_ready;
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_voq_ready) && $onehot0(wr_voq_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_voq_ready & ~rd_park) && $onehot0(wr_voq_ready))
   else $error("lh_sched_chk: more than one head taken per queue");
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_park & ~rd_voq_ready) == 0)
+  else $error("lh_sched_chk: head held without leaving its VOQ");
+
+  // reads of one port and bank enter the queue in VOQ order, held or not
+  localparam int BankKeyW = 6;
+  typedef logic [BankKeyW+1:0] bank_key_t;
+  logic [`LH_RQ_W-1:0] voq_order[bank_key_t][$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      voq_order.delete();
+    end else begin
+      for (int p = 0; p < `LH_PORTS; p++)
+        if (rd_voq_valid[p] && rd_voq_ready[p]) begin
+          bank_key_t key;
+          key = {2'(p), rd_voq_req[p*`LH_RQ_W+`LH_RQ_ADDR+`LH_A_BANK+:BankKeyW]};
+          voq_order[key].push_back(rd_voq_req[p*`LH_RQ_W+:`LH_RQ_W]);
+        end
+      if (rd_insert) begin
+        bank_key_t key;
+        key = {rd_insert_port, rd_insert_req[`LH_RQ_ADDR+`LH_A_BANK+:BankKeyW]};
+        if (!voq_order.exists(key) || voq_order[key].size() == 0)
+          $error("lh_sched_chk: port %0d read inserted without leaving its VOQ", rd_insert_port);
+        else if (voq_order[key][0] != rd_insert_req)
+          $error("lh_sched_chk: port %0d read inserted ahead of an older read of its bank", rd_insert_port);
+        else void'(voq_order[key].pop_front());
+      end
+    end
+  end
   assert property (@(posedge clk) disable iff (!rst_n) ((rd_voq_ready & ~rd_voq_valid) == 0) &&
                    ((wr_voq_ready & ~wr_voq_valid) == 0))
   else $error("lh_sched_chk: ready without valid");
@@ -230,6 +261,8 @@ bind lh_sched lh_sched_chk u_lh_sched_chk (
     .rst_n(rst_n),
     .rd_voq_valid(rd_voq_valid),
     .rd_voq_ready(rd_voq_ready),
+    .rd_voq_req(rd_voq_req),
+    .rd_park({u_ins.g_hold[3].park, u_ins.g_hold[2].park, u_ins.g_hold[1].park, u_ins.g_hold[0].park}),
     .wr_voq_valid(wr_voq_valid),
     .wr_voq_ready(wr_voq_ready),
     .wr_data_valid(wr_data_valid),
@@ -243,6 +276,7 @@ bind lh_sched lh_sched_chk u_lh_sched_chk (
     .merge_slot(merge_slot),
     .rd_insert(rd_insert),
     .rd_insert_port(rd_insert_port),
+    .rd_insert_req(rd_insert_req),
     .rq_free_idx(u_rq.free_idx),
     .wr_insert(wr_insert),
     .wq_free_idx(u_wq.free_idx),
