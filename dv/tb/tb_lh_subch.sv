@@ -533,13 +533,19 @@ module tb_lh_subch;
         wr_head[p] = null;
       end
     end
+    // a read head can leave its VOQ for a hold slot, so insertion is taken from the queue side
     for (int p = 0; p < PORTS; p++) begin
-      if (rd_voq_valid[p] && rd_voq_ready[p]) begin
-        tb_read r;
-        r = rd_head[p];
+      if (rd_voq_valid[p] && rd_voq_ready[p]) rd_head[p] = null;
+    end
+    if (dut.u_sched.rd_insert) begin
+      tb_read r;
+      r = rob[dut.u_sched.rd_insert_port][dut.u_sched.rd_insert_req[`LH_RQ_SLOT+:`LH_ROB_SLOT_W]];
+      if (r == null || r.ins >= 0) begin
+        fail($sformatf("port %0d read inserted from slot %0d that holds no waiting read",
+                       dut.u_sched.rd_insert_port, dut.u_sched.rd_insert_req[`LH_RQ_SLOT+:`LH_ROB_SLOT_W]));
+      end else begin
         r.ins = now;
         line_of(r.addr).reads.push_back(r);
-        rd_head[p] = null;
       end
     end
 

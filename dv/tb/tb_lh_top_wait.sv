@@ -1,13 +1,13 @@
   // wait accounting of port 0's read lines. Every cycle each line in flight adds one to the
   // stage it waits in, so a stage's sum over the lines delivered is its mean wait per line.
   localparam int WAIT_BANK_W = (REDUCED ? 0 : 1) + `LH_BG_BITS + 2;
-  localparam int WAIT_STAGES = 17;
+  localparam int WAIT_STAGES = 18;
   localparam string WAIT_NAMES[WAIT_STAGES] = '{
       "front end to VOQ head", "VOQ head, port cap", "VOQ head, read queue full", "VOQ head, other port granted",
       "VOQ head, granted", "row, bank open on another row", "row, bank held for mitigation",
       "row, bank timing", "row, rank ACT window", "row, refresh block", "row, pick lost",
       "column, line dependency", "column, rank hold", "column, bank or bus timing", "column, pick lost",
-      "CAS to return", "return to R"};
+      "CAS to return", "return to R", "hold slot, bank at the port's share"};
 
   bit wait_on;
   longint wait_cycles;
@@ -75,8 +75,9 @@
         int stage;
         int rank;
         wait_heads[s] = longint'(dut.g_sub[s].u_subch.u_sched.rd_voq_valid[0] &&
-                                 !dut.g_sub[s].u_subch.u_sched.rd_voq_ready[0]);
-        if (dut.g_sub[s].u_subch.u_sched.rd_voq_valid[0] && dut.g_sub[s].u_subch.u_sched.rd_voq_ready[0])
+                                 !dut.g_sub[s].u_subch.u_sched.rd_voq_ready[0]) +
+            longint'(dut.g_sub[s].u_subch.u_sched.u_ins.g_hold[0].hold_count_reg);
+        if (dut.g_sub[s].u_subch.u_sched.rd_insert && dut.g_sub[s].u_subch.u_sched.rd_insert_port == 2'd0)
           wait_inserted[s]++;
         if (dut.g_sub[s].u_subch.u_sched.rq_take && !dut.g_sub[s].u_subch.u_sched.rq_cas_scrub &&
             dut.g_sub[s].u_subch.u_sched.rq_cas_port == 2'd0)
@@ -92,6 +93,7 @@
             else stage = 3;
             wait_sum[s][stage]++;
           end
+          wait_sum[s][17] += longint'(dut.g_sub[s].u_subch.u_sched.u_ins.g_hold[0].hold_count_reg);
 
           // queue entries of the port
           for (int i = 0; i < `LH_RQ_DEPTH; i++)
