@@ -376,13 +376,39 @@ ahead of every younger entry.
 
 Each port may hold at most ``PORT_CAP.RD`` entries of a subchannel's read queue
 and ``PORT_CAP.WR`` entries of its write queue. A port may also hold at most
-four read queue entries of any one bank. A read line request to a bank of which
-its port already holds four waits at the head of its VOQ until one of them has
-issued, and the port's later reads to that subchannel wait behind it. Without
-this limit a port that streams misses to one bank fills its whole share of the
-queue with them, they all pass ``AGE_CAP`` and issue ahead of every younger
-entry, and another port's read of that bank waits for about one row cycle per
-queued miss. A port with its bit set in
+four read queue entries of any one bank. Without this limit a port that streams
+misses to one bank fills its whole share of the queue with them, they all pass
+``AGE_CAP`` and issue ahead of every younger entry, and another port's read of
+that bank waits for about one row cycle per queued miss.
+
+A read line request that the bank limit holds back must not hold back its
+port's later reads to other banks. The request leaves the head of its VOQ for
+one of four hold slots that its port has in the subchannel. Of the port's held
+requests and its VOQ head, the oldest one whose bank is below the limit is the
+one offered for insertion. A held request counts against no cap until it is
+inserted, and ``INS_AGE_CAP`` counts the cycles in which the port offers a
+request or holds one. Only while all four hold slots of the port are taken does
+a request that the limit holds back wait at the head of its VOQ, and the port's
+later reads to that subchannel then wait behind it. Writes have no bank limit
+and are inserted in VOQ order.
+
+Passing a held request changes the insertion order only between reads of one
+port to different banks, so the ordering rules above still hold, for these
+reasons:
+
+* Reads of one port to one bank enter in VOQ order, because they are held back
+  by the same count and the oldest is offered first. Two reads of one line are
+  to one bank, so rule 6 is kept for the reads of one port, and reads of
+  different ports have no VOQ order to keep.
+* Writes are never held, so rules 4, 7 and 8 are untouched.
+* A read is never inserted before it reaches its VOQ, which is after its AR
+  handshake. A write whose B comes before that handshake was inserted before
+  its B, so rule 3 holds, and rule 5 allows either order for the rest.
+* Read data returns through the port's reorder buffer, which sends the
+  responses of one ID in AR order whatever order the lines were inserted in,
+  so rule 1 holds.
+
+A port with its bit set in
 ``THROTTLE.FORCE`` admits at most one line request, read or write, per
 ``THROTTLE.INTERVAL`` cycles (an interval of 0 acts as 1), counted where the port splits bursts into line
 requests.
