@@ -231,11 +231,35 @@ A VOQ head that has waited ``INS_AGE_CAP`` cycles wins whatever its class. A
 port with ``PORT_CAP`` entries of a queue gets no more until one leaves. The
 write insertion of a cycle is ordered before its read insertion.
 
-A read VOQ head is also held while its port has four entries of the head's
-bank in the read queue. ``lh_sched_ins`` keeps a 3-bit count per port and bank
-(256 counts in the full build, 32 in the reduced), raised by the port's read
-insertion and lowered by its read CAS pick, so the check is a lookup of the
-head's bank and needs no compare across the queue. Scrub reads are not counted.
+A read is also held back while its port has four entries of its bank in the
+read queue. ``lh_sched_ins`` keeps a 3-bit count per port and bank (256 counts
+in the full build, 32 in the reduced), raised by the port's read insertion and
+lowered by its read CAS pick, so the check is a lookup of one bank and needs no
+compare across the queue. Scrub reads are not counted.
+
+A VOQ head held back this way moves to one of four hold slots of its port, in
+the cycle in which it is found at the limit, and the port's next VOQ entry
+becomes its head. The slots are flops kept in age order, every slot is older
+than the head, and the port offers the first open slot, or else its head, to
+the arbiter. Reads of one bank share one count, so they still enter in VOQ
+order. A move into a slot and an insertion can pop several VOQs in one cycle,
+but there is still at most one read insertion per cycle. The slots cost 4 x 38
+bits and a 3-bit fill count per port, 620 flops per subchannel (1,240 in the
+full build), and 16 more count lookups per subchannel. The lookups of the slots
+start from local flops and run in parallel with the VOQ head's lookup, so the
+path from the head to the grant gains only the choice between the first open
+slot and the head (a 2:1 select on the class and the request). A port whose four
+slots are taken holds its VOQ head at the limit as before. The subchannel's
+queue group stays clocked while a slot is taken, because the slots count
+against ``idle``.
+
+The map credit of a port is the smaller room of its two subchannels, so a port
+whose VOQ to one subchannel is full stops sending lines to the other one too.
+This is a head-of-line effect across subchannels. It is not removed, because
+the subchannel of a line is known only after the map, and with the hold slots a
+port reaches it only with four queue entries, four held requests and four VOQ
+entries in one bank. The throttle holds only its own port and has no bank
+condition.
 Four entries keep a bank busy with row misses and cover the turnaround from a
 CAS to the next insertion for row hits. A port's miss to one bank then waits
 for at most three older misses of its own, about 48 cycles at ``T_RC`` of 16
