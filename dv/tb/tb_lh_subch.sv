@@ -1269,6 +1269,52 @@ module tb_lh_subch;
       fail($sformatf("a read waited %0d cycles", worst_read));
   endtask
 
+  // port 0 queues eight row misses to one bank, then reads of other banks. The misses are slowed
+  // so that the bank stays at the port's share of four entries, and the later reads must enter
+  // past the four held ones.
+  task automatic mode_bank_share();
+    tb_read blocked[$];
+    tb_read others[$];
+    longint last_blocked;
+    longint last_other;
+    int passed;
+    int peak;
+    longint ins[$];
+    longint issue[$];
+    cfg_t_ras = 8'd60;
+    cfg_t_rp = 8'd20;
+    cfg_t_rc = 8'd80;
+    for (int i = 0; i < 8; i++) blocked.push_back(add_read(0, make_addr(0, 0, 0, 200 + i, 9), 0));
+    for (int i = 0; i < 64; i++) begin
+      int bank;
+      bank = 1 + i % (RANKS * BGS * 4 - 1);
+      others.push_back(add_read(0, make_addr(bank / (BGS * 4), (bank / 4) % BGS, bank % 4, 50, i), 0));
+    end
+    drain("bank_share", 40000);
+
+    last_blocked = 0;
+    foreach (blocked[i]) if (blocked[i].ins > last_blocked) last_blocked = blocked[i].ins;
+    passed = 0;
+    last_other = 0;
+    foreach (others[i]) begin
+      if (others[i].ins < last_blocked) passed++;
+      if (others[i].ins > last_other) last_other = others[i].ins;
+    end
+    foreach (blocked[i]) begin
+      ins.push_back(blocked[i].ins);
+      issue.push_back(blocked[i].issue);
+      if (i > 0 && blocked[i].ins <= blocked[i-1].ins)
+        fail($sformatf("read %0d of the blocked bank entered ahead of an older one", blocked[i].id));
+    end
+    check_occupancy("blocked bank read", ins, issue, 4, 0, peak);
+    $display("bank_share: blocked bank peak %0d entries, last of its reads inserted at %0d, %0d of %0d other reads inserted before it, the last at %0d",
+             peak, last_blocked, passed, others.size(), last_other);
+    if (peak < 4) fail("the blocked bank never reached the port's share");
+    if (passed < others.size())
+      fail($sformatf("only %0d of %0d reads to other banks entered while the blocked bank was at its share",
+                     passed, others.size()));
+  endtask
+
   task automatic mode_urgency_pass();
     longint worst_write;
     longint worst_read;
@@ -1589,6 +1635,7 @@ module tb_lh_subch;
       "wm_exit": mode_wm_exit();
       "pw_urgency": mode_pw_urgency();
       "single_writer": mode_single_writer();
+      "bank_share": mode_bank_share();
       "urgency_pass": mode_urgency_pass();
       "ue": mode_ue();
       "phy_err": mode_phy_err();
