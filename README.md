@@ -39,7 +39,9 @@ reset.
   policy. Partial writes are completed by read-modify-write through a
   four-line merge buffer. One row command and one column command per cycle.
   A port holds at most four read entries of one bank, so a stream of misses
-  to one bank cannot hold up other ports' reads of that bank.
+  to one bank cannot hold up other ports' reads of that bank. A read held back
+  by that limit waits in one of four hold slots of its port, so the port's
+  reads to other banks pass it.
 - Every DRAM timing constraint as a programmable counter in controller cycles.
 - All-bank and same-bank refresh, normal and fine-granularity modes,
   postponement and pull-in to programmed bounds, temperature rate input.
@@ -119,10 +121,10 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential reads, four ports, full build | 90% of 40.96 GB/s | 92.9% | `make test-top_seq_bw` |
-| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 71.3% | `make test-top_rand_bw` |
+| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 70.8% | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
-| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 63.5% with metering off, 50.4% under METER_IVL 4,096 and METER_BUDGET 16 (not met) | `make test-top_rh_benign_bw` |
-| the same with 16-line sequential bursts on the benign port | 80% | 50.2% with metering off, 26.4% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
+| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 63.5% with metering off, 50.4% under METER_IVL 4,096 and METER_BUDGET 16 (not met, the same with the hold slots) | `make test-top_rh_benign_bw` |
+| the same with 16-line sequential bursts on the benign port | 80% | 50.2% with metering off, 26.4% under the same budget (not met, the same with the hold slots) | `make test-top_rh_benign_bw_seq` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | not met, see known issues | `make test-top_rh_benign` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 97.4%, tracker 100%, ECC 100% in both subchannels; 0 | `make test-top_pm_idle` |
@@ -176,11 +178,16 @@ reason, and CI reports them as skipped. At the time of writing:
 
 - The benign-port target is missed (figures above). A port may now hold only
   four read entries of one bank, which raised the random benign port from
-  25.6% to 63.5%. Its mean wait per line is now nearly the same with and
-  without the attack, but it keeps fewer reads in flight in the attacked
-  subchannel, which is not explained yet. Under metering the benign port does
-  worse, because its own sampled ACTs to the attacked sub-bank are charged to
-  it.
+  25.6% to 63.5%. The hold slots of the insertion stage left both benign
+  figures unchanged, because no read of the benign port waits at the per-bank
+  limit in these tests. Its mean wait per line is nearly the same with and
+  without the attack, but its lines in flight from AR to R fall from about 42
+  to 27 while its master has room for 64 bursts. The likely cause is the
+  port's read transaction table of 64 entries, which retires in AR order, so
+  one read held long in the attacked bank keeps the table full and ARs wait.
+  This is inferred from the counts and has not been observed yet. Under
+  metering the benign port does worse, because its own sampled ACTs to the
+  attacked sub-bank are charged to it.
 - Benign traffic over full-length windows: at the reset T 4,096 and L 2,048,
   chosen by the rule of the interface specification, uniform random traffic
   stays LIGHT, but the sequential and Zipf generators of the C model trigger.
