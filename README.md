@@ -160,7 +160,7 @@ branch coverage are not run yet.
 |---|---|---|---|
 | worst setup slack at 320 MHz, slow corner, full build | 0 or more | not measured | `make synth` |
 | cells and area, full build | none set | not measured | `make synth` |
-| lh_sched, one copy | none set | 231,254 cells, 27,880.3 um2 with 13 tiles (was 279,348) | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | none set | 231,254 cells, 27,880.3 um2 with 13 tiles (was 279,348), before the hold slots of the insertion stage | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | none set | 128,438 cells, 14,863.9 um2 (was 125,132) | `make synth-unit UNIT=lh_mit` |
 | lh_axi, one copy | none set | 58,382 cells, 12,054.9 um2 with 43 tiles (was 92,546) | `make synth-unit UNIT=lh_axi` |
 | lh_bank, one copy | none set | 35,213 cells, 4,232.7 um2 (was 51,813) | `make synth-unit UNIT=lh_bank` |
@@ -230,7 +230,7 @@ Other known weaknesses and gaps:
   range calculation keeps the cell count at 128,438.
 - The per-bank limit of four reads per port applies to reads only. A
   write-based attack on one bank has not been measured, and the Murphi
-  ordering model does not include the limit.
+  ordering model includes neither the limit nor the hold slots.
 - Three mutant rows are equivalent to the RTL: m016 and m030 unconditionally
   (eqy), and m026 only while init done does not fall without a reset (a miter
   proved by sby). m016 and m030 take the two waivers, so lh_sched, whose rows
