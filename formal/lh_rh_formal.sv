@@ -483,6 +483,40 @@ module lh_rh_formal (
   a_trig_port :
   assert property (@(posedge clk) !rst_n || (trig_valid && !trig_sample) == count_trig_reg);
 
+  // the model's own table: live tags unique, every count below T - S, S at most T / 2
+  reg model_tags_unique;
+  reg model_counts_below;
+  integer m;
+  integer n;
+
+  always @* begin
+    model_tags_unique  = 1'b1;
+    model_counts_below = 1'b1;
+    for (m = 0; m < ENTRIES; m = m + 1) begin
+      if ((exp_count_reg[m] != 0) &&
+          ({1'b0, exp_count_reg[m]} + {1'b0, exp_spill_reg} >= {1'b0, T})) begin
+        model_counts_below = 1'b0;
+      end
+      for (n = m + 1; n < ENTRIES; n = n + 1) begin
+        if ((exp_count_reg[m] != 0) && (exp_count_reg[n] != 0) && (exp_tag_reg[m] == exp_tag_reg[n])) begin
+          model_tags_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_model_tags_unique :
+  assert property (@(posedge clk) !rst_n || model_tags_unique);
+
+  a_model_counts :
+  assert property (@(posedge clk) !rst_n || model_counts_below);
+
+  a_model_spill :
+  assert property (@(posedge clk) !rst_n || exp_spill_reg <= T / 2);
+
+  a_model_mode :
+  assert property (@(posedge clk) !rst_n || exp_mode_reg != 2'd3);
+
   c_count_trigger :
   cover property (@(posedge clk) rst_n && watch_act && count_trig && (mode == LIGHT));
 
