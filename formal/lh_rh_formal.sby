@@ -5,9 +5,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 16
+prove: depth 8
 both: mode prove
-both: depth 16
+both: depth 8
 cover: mode cover
 cover: depth 24
 
