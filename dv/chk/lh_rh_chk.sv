@@ -13,6 +13,8 @@ module lh_rh_chk #(
     input logic                  rst_n,
     input logic                  clear_all,
     input logic [ COUNT_W-1:0]   cfg_rh_t,
+    input logic [ COUNT_W-1:0]   cfg_rh_l,
+    input logic                  inject_parity,
     input logic [   RANKS-1:0]   window_tick,
     input logic                  act_valid,
     input logic [ `LH_A_W-1:0]   act_addr,
@@ -267,6 +269,188 @@ module lh_rh_chk #(
                    c_valid_reg && (c_mode_next == MODE_LIGHT) |->
                    (c_count_trig ? 0 : acts_earlier) < longint'(cfg_rh_t));
 
+  // state and age of every sub-bank, from the touches, ticks and clears alone
+  localparam logic [1:0] STATE_FRESH_HEAVY = 2'd2;
+
+  logic [1:0] exp_state[SUBBANKS];
+  logic [1:0] exp_age[SUBBANKS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < SUBBANKS; b++) begin
+        exp_state[b] <= STATE_FRESH_LIGHT;
+        exp_age[b]   <= 2'd0;
+      end
+    end else begin
+      for (int b = 0; b < SUBBANKS; b++) begin
+        if (clear_all) begin
+          exp_state[b] <= STATE_FRESH_HEAVY;
+          exp_age[b]   <= 2'd0;
+        end else if (c_valid_reg && (c_sb_reg == b)) begin
+          exp_state[b] <= STATE_WORD;
+          exp_age[b]   <= window_tick[key_rank(longint'(b) << TAG_W)] ? 2'd1 : 2'd0;
+        end else if (window_tick[key_rank(longint'(b) << TAG_W)] && (exp_age[b] != 2'd2)) begin
+          exp_age[b] <= exp_age[b] + 2'd1;
+        end
+      end
+    end
+  end
+
+  a_state_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg |-> c_state == exp_state[c_sb_reg] && c_age == exp_age[c_sb_reg]);
+
+  // the word of stage C updated by the counting rules, compared by mode, S, counts and live tags
+  function automatic logic [WORD_W-1:0] word_fields(logic [WORD_W-1:0] word);
+    logic [WORD_W-1:0] fields = '0;
+    fields[W_MODE+:2] = word[W_MODE+:2];
+    fields[W_S+:COUNT_W] = word[W_S+:COUNT_W];
+    for (int e = 0; e < ENTRIES; e++) begin
+      fields[e*ENTRY_W+TAG_W+:COUNT_W] = word[e*ENTRY_W+TAG_W+:COUNT_W];
+      if (word[e*ENTRY_W+TAG_W+:COUNT_W] != '0) fields[e*ENTRY_W+:TAG_W] = word[e*ENTRY_W+:TAG_W];
+    end
+    return fields;
+  endfunction
+
+  logic [WORD_W-1:0] exp_word;
+  logic [1:0] base_mode;
+  logic [1:0] window_mode;
+  logic [COUNT_W-1:0] exp_spill;
+  logic [1:0] exp_mode;
+  logic [COUNT_W-1:0] exp_count[ENTRIES];
+  logic [TAG_W-1:0] exp_tag[ENTRIES];
+  logic hit;
+  logic free;
+
+  always_comb begin
+    if (c_state == STATE_WORD) base_mode = c_word[W_MODE+:2];
+    else if (c_state == STATE_FRESH_LIGHT) base_mode = MODE_LIGHT;
+    else base_mode = MODE_HEAVY;
+    if (c_age == 2'd0) window_mode = base_mode;
+    else if (c_age == 2'd1) window_mode = (base_mode == MODE_HEAVY) ? MODE_OVERLAP : MODE_LIGHT;
+    else window_mode = MODE_LIGHT;
+
+    exp_spill = c_word[W_S+:COUNT_W];
+    exp_mode  = c_word[W_MODE+:2];
+    for (int e = 0; e < ENTRIES; e++) begin
+      exp_count[e] = c_word[e*ENTRY_W+TAG_W+:COUNT_W];
+      exp_tag[e]   = c_word[e*ENTRY_W+:TAG_W];
+    end
+
+    if (c_parity_err || (c_state != STATE_WORD) || (c_age != 2'd0)) begin
+      for (int e = 0; e < ENTRIES; e++) exp_count[e] = '0;
+      exp_spill = '0;
+      exp_mode  = c_parity_err ? MODE_HEAVY : window_mode;
+    end else if (exp_spill > cfg_rh_l) begin
+      exp_spill = cfg_rh_l;
+      exp_mode  = MODE_HEAVY;
+    end
+
+    hit  = 1'b0;
+    free = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!hit && (exp_count[e] != '0) && (exp_tag[e] == c_row_reg[TAG_W-1:0])) begin
+        hit = 1'b1;
+        if (longint'(exp_count[e]) + 1 + longint'(exp_spill) >= longint'(cfg_rh_t)) exp_count[e] = '0;
+        else exp_count[e] = exp_count[e] + 1'b1;
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!hit && !free && (exp_count[e] == '0)) begin
+        free = 1'b1;
+        if (1 + longint'(exp_spill) < longint'(cfg_rh_t)) begin
+          exp_tag[e]   = c_row_reg[TAG_W-1:0];
+          exp_count[e] = 1;
+        end
+      end
+    end
+    if (!hit && !free) begin
+      for (int e = 0; e < ENTRIES; e++) exp_count[e] = exp_count[e] - 1'b1;
+      if (exp_mode != MODE_HEAVY) begin
+        exp_spill = exp_spill + 1'b1;
+        if (exp_spill >= cfg_rh_l) begin
+          exp_spill = cfg_rh_l;
+          exp_mode  = MODE_HEAVY;
+        end
+      end
+    end
+
+    exp_word = '0;
+    exp_word[W_MODE+:2] = exp_mode;
+    exp_word[W_S+:COUNT_W] = exp_spill;
+    for (int e = 0; e < ENTRIES; e++) begin
+      exp_word[e*ENTRY_W+TAG_W+:COUNT_W] = exp_count[e];
+      exp_word[e*ENTRY_W+:TAG_W] = exp_tag[e];
+    end
+  end
+
+  a_word_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_reg |-> word_fields(c_word_next) == word_fields(exp_word));
+
+  // parity errors only after an injection, and every word written well formed
+  logic inject_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) inject_seen <= 1'b0;
+    else if (inject_parity) inject_seen <= 1'b1;
+  end
+
+  function automatic logic word_good(logic [WORD_W-1:0] word);
+    logic good = !(^word[WORD_W-1:W_S]) && (word[W_MODE+:2] != 2'd3);
+    for (int e = 0; e < ENTRIES; e++) if (^word[e*ENTRY_W+:ENTRY_W]) good = 1'b0;
+    return good;
+  endfunction
+
+  a_parity_injected :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid_reg && c_parity_err |-> inject_seen);
+  a_pending_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_pending_reg |-> inject_seen);
+  a_next_good :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid_reg |-> word_good(c_word_next));
+
+  // a count trigger is on the port in the next cycle, not as a sample
+  a_trig_port :
+  assert property (@(posedge clk) disable iff (!rst_n || since_reset < 1)
+                   (trig_valid && !trig_sample) == $past(c_valid_reg && c_count_trig));
+
+  // the table itself while T keeps its reset value: live tags unique, counts below T - S,
+  // S at most T / 2
+  logic t_changed;
+  logic tags_unique;
+  logic counts_below;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) t_changed <= 1'b0;
+    else if (since_reset >= 1 && cfg_rh_t != $past(cfg_rh_t)) t_changed <= 1'b1;
+  end
+
+  always_comb begin
+    tags_unique  = 1'b1;
+    counts_below = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if ((c_word_next[e*ENTRY_W+TAG_W+:COUNT_W] != '0) &&
+          (longint'(c_word_next[e*ENTRY_W+TAG_W+:COUNT_W]) + longint'(c_word_next[W_S+:COUNT_W]) >=
+           longint'(cfg_rh_t))) begin
+        counts_below = 1'b0;
+      end
+      for (int f = e + 1; f < ENTRIES; f++) begin
+        if ((c_word_next[e*ENTRY_W+TAG_W+:COUNT_W] != '0) && (c_word_next[f*ENTRY_W+TAG_W+:COUNT_W] != '0) &&
+            (c_word_next[e*ENTRY_W+:TAG_W] == c_word_next[f*ENTRY_W+:TAG_W])) begin
+          tags_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_tags_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid_reg |-> tags_unique);
+  a_counts_below_t :
+  assert property (@(posedge clk) disable iff (!rst_n || t_changed) c_valid_reg |-> counts_below);
+  a_spill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || t_changed)
+                   c_valid_reg |-> c_word_next[W_S+:COUNT_W] <= cfg_rh_t / 2);
+
   c_protected_reach :
   cover property (@(posedge clk) disable iff (!rst_n)
                   c_valid_reg && counting && c_count_trig && acts_before + 1 == longint'(cfg_rh_t));
@@ -296,6 +480,8 @@ bind lh_rh lh_rh_chk #(
     .rst_n(rst_n),
     .clear_all(clear_all),
     .cfg_rh_t(cfg_rh_t),
+    .cfg_rh_l(cfg_rh_l),
+    .inject_parity(inject_parity),
     .window_tick(window_tick),
     .act_valid(act_valid),
     .act_addr(act_addr),
