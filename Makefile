@@ -85,7 +85,7 @@ define sby_task
 	@mkdir -p $(BUILD)/formal
 	@cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$(1)_$(2) $(1).sby $(2) \
 		> $(abspath $(BUILD))/formal/$(1)_$(2).log 2>&1; \
-		grep -a -E "summary: (successful|engine_|  failed|  reached|  unreached)|DONE" \
+		grep -a -E "summary: (successful|engine_|  failed|  reached|  unreached|Elapsed clock)|DONE" \
 		$(abspath $(BUILD))/formal/$(1)_$(2).log; \
 		grep -a -q "DONE (PASS, rc=0)" $(abspath $(BUILD))/formal/$(1)_$(2).log \
 		|| (echo "FAIL $(1) $(2)"; exit 1)
@@ -97,10 +97,10 @@ endef
 formal:
 	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-model
 
-formal-rh:
-	$(call sby_task,lh_rh_formal,prove)
-	$(call sby_task,lh_rh_formal,both)
-	$(call sby_task,lh_rh_formal,cover)
+formal-rh: $(addprefix formal-rh-,prove both cover)
+
+formal-rh-%:
+	$(call sby_task,lh_rh_formal,$*)
 
 formal-mit: $(addprefix formal-mit-,room serve served gap bound cover)
 
@@ -109,12 +109,15 @@ formal-mit-%:
 
 formal-model:
 	$(call sby_task,lh_rh_seq,prove)
-	@$(VERILATOR) --binary --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -Idv/chk --top-module tb_lh_rh_seq \
+	@start=$$(date +%s); \
+	$(VERILATOR) --binary --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -Idv/chk --top-module tb_lh_rh_seq \
 		-Mdir $(BUILD)/formal/tb_lh_rh_seq -o Vtb_lh_rh_seq formal/lh_rh_seq.v dv/chk/lh_rh_seq_chk.sv \
 		formal/tb_lh_rh_seq.sv > $(BUILD)/formal/tb_lh_rh_seq.build.log 2>&1 \
-		|| (tail -20 $(BUILD)/formal/tb_lh_rh_seq.build.log; exit 1)
-	@$(BUILD)/formal/tb_lh_rh_seq/Vtb_lh_rh_seq +seed=7 | tee $(BUILD)/formal/tb_lh_rh_seq.log | tail -3; \
-		grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log
+		|| { tail -20 $(BUILD)/formal/tb_lh_rh_seq.build.log; echo "FAIL tb_lh_rh_seq build"; exit 1; }; \
+	$(BUILD)/formal/tb_lh_rh_seq/Vtb_lh_rh_seq +seed=7 > $(BUILD)/formal/tb_lh_rh_seq.log 2>&1; \
+	tail -3 $(BUILD)/formal/tb_lh_rh_seq.log; \
+	echo "tb_lh_rh_seq build and run: $$(( $$(date +%s) - start )) s"; \
+	grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log || { echo "FAIL tb_lh_rh_seq"; exit 1; }
 
 # ASAP7 synthesis and slow-corner timing, LH_BUILD=full or reduced (outside CI)
 synth:
