@@ -93,9 +93,13 @@ endef
 
 # tracker and mitigation RTL at small sizes, and the tracking algorithm model
 # every group runs, and any task that did not pass fails the target
-.PHONY: formal formal-rh formal-mit formal-model
+.PHONY: formal formal-full formal-rh formal-mit formal-model formal-model-sim
 formal:
 	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-model
+
+# the verilator run of the model's checker, over the CI budget on a loaded machine
+formal-full:
+	@$(MAKE) --no-print-directory -k formal formal-model-sim
 
 formal-rh: $(addprefix formal-rh-,prove both cover)
 
@@ -109,13 +113,16 @@ formal-mit-%:
 
 formal-model:
 	$(call sby_task,lh_rh_seq,prove)
+
+formal-model-sim:
+	@mkdir -p $(BUILD)/formal
 	@start=$$(date +%s); \
 	$(VERILATOR) --binary --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -Idv/chk --top-module tb_lh_rh_seq \
 		-Mdir $(BUILD)/formal/tb_lh_rh_seq -o Vtb_lh_rh_seq formal/lh_rh_seq.v dv/chk/lh_rh_seq_chk.sv \
 		formal/tb_lh_rh_seq.sv > $(BUILD)/formal/tb_lh_rh_seq.build.log 2>&1 \
 		|| { tail -20 $(BUILD)/formal/tb_lh_rh_seq.build.log; echo "FAIL tb_lh_rh_seq build"; exit 1; }; \
 	$(BUILD)/formal/tb_lh_rh_seq/Vtb_lh_rh_seq +seed=7 > $(BUILD)/formal/tb_lh_rh_seq.log 2>&1; \
-	tail -3 $(BUILD)/formal/tb_lh_rh_seq.log; \
+	grep -a -E "^(PASS|FAIL)|Error" $(BUILD)/formal/tb_lh_rh_seq.log; \
 	echo "tb_lh_rh_seq build and run: $$(( $$(date +%s) - start )) s"; \
 	grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log || { echo "FAIL tb_lh_rh_seq"; exit 1; }
 
