@@ -498,7 +498,8 @@ module lh_rh_formal (
         model_counts_below = 1'b0;
       end
       for (n = m + 1; n < ENTRIES; n = n + 1) begin
-        if ((exp_count_reg[m] != 0) && (exp_count_reg[n] != 0) && (exp_tag_reg[m] == exp_tag_reg[n])) begin
+        if ((exp_count_reg[m] != 0) && (exp_count_reg[n] != 0) &&
+            (exp_tag_reg[m] == exp_tag_reg[n])) begin
           model_tags_unique = 1'b0;
         end
       end

@@ -351,7 +351,8 @@ module lh_rh_chk #(
     for (int e = 0; e < ENTRIES; e++) begin
       if (!hit && (exp_count[e] != '0) && (exp_tag[e] == c_row_reg[TAG_W-1:0])) begin
         hit = 1'b1;
-        if (longint'(exp_count[e]) + 1 + longint'(exp_spill) >= longint'(cfg_rh_t)) exp_count[e] = '0;
+        if (longint'(exp_count[e]) + 1 + longint'(exp_spill) >= longint'(cfg_rh_t))
+          exp_count[e] = '0;
         else exp_count[e] = exp_count[e] + 1'b1;
       end
     end
@@ -435,7 +436,8 @@ module lh_rh_chk #(
         counts_below = 1'b0;
       end
       for (int f = e + 1; f < ENTRIES; f++) begin
-        if ((c_word_next[e*ENTRY_W+TAG_W+:COUNT_W] != '0) && (c_word_next[f*ENTRY_W+TAG_W+:COUNT_W] != '0) &&
+        if ((c_word_next[e*ENTRY_W+TAG_W+:COUNT_W] != '0) &&
+            (c_word_next[f*ENTRY_W+TAG_W+:COUNT_W] != '0) &&
             (c_word_next[e*ENTRY_W+:TAG_W] == c_word_next[f*ENTRY_W+:TAG_W])) begin
           tags_unique = 1'b0;
         end
