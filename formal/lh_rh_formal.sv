@@ -483,7 +483,7 @@ module lh_rh_formal (
   a_trig_port :
   assert property (@(posedge clk) !rst_n || (trig_valid && !trig_sample) == count_trig_reg);
 
-  // the model's own table: live tags unique, every count below T - S, S at most T / 2
+  // reachable tables of the harness model
   reg model_tags_unique;
   reg model_counts_below;
   integer m;

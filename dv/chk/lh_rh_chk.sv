@@ -415,8 +415,7 @@ module lh_rh_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || since_reset < 1)
                    (trig_valid && !trig_sample) == $past(c_valid_reg && c_count_trig));
 
-  // the table itself while T keeps its reset value: live tags unique, counts below T - S,
-  // S at most T / 2
+  // the written table, with the count and S bounds only while T keeps its reset value
   logic t_changed;
   logic tags_unique;
   logic counts_below;
