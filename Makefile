@@ -93,13 +93,12 @@ endef
 
 # tracker and mitigation RTL at small sizes, and the tracking algorithm model
 # every group runs, and any task that did not pass fails the target
-.PHONY: formal formal-full formal-rh formal-mit formal-model formal-model-sim
+.PHONY: formal formal-full formal-rh formal-mit formal-model formal-model-prove formal-model-sim
 formal:
 	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-model
 
-# the verilator run of the model's checker, over the CI budget on a loaded machine
-formal-full:
-	@$(MAKE) --no-print-directory -k formal formal-model-sim
+# tasks over the CI budget of the formal target join this one, none at present
+formal-full: formal
 
 formal-rh: $(addprefix formal-rh-,prove both cover)
 
@@ -111,7 +110,9 @@ formal-mit: $(addprefix formal-mit-,room serve served gap bound cover)
 formal-mit-%:
 	$(call sby_task,lh_mit_formal,$*)
 
-formal-model:
+formal-model: formal-model-prove formal-model-sim
+
+formal-model-prove:
 	$(call sby_task,lh_rh_seq,prove)
 
 formal-model-sim:
