@@ -142,10 +142,13 @@ model of the row picker and bank timers, by k-induction at depth 10 or 16:
 no trigger is dropped, a retiring entry has activated every victim of its
 trigger, every entry retires within the mitigation bound with the model's
 timing in place of the DRAM terms, and the offer follows the request order.
-It also proves the algorithm model in `formal/lh_rh_seq.v`. The `lh_rh`
-proof now takes the expected mode from the harness's own model of the
-watched sub-bank, and its induction does not close yet, so `make formal`
-fails. The assumptions and gaps are listed in the verification document.
+It proves `lh_rh` at a 4-entry table, 16 rows per sub-bank and a threshold
+of 8, on two and on four sub-banks, by k-induction at depth 8: in LIGHT and
+OVERLAP no row reaches T ACTs since its last count trigger or boundary, and in
+LIGHT none reaches 2T over two windows, with the mode taken from the harness's
+own model of the watched sub-bank. It also proves the algorithm model in
+`formal/lh_rh_seq.v`. Every task passes, and the times of one run are in the
+verification document, with the assumptions and gaps.
 
 Synthesis on ASAP7 at 320 MHz: single units are synthesized and timed with
 `make synth-unit`, at the slow corner, before placement and without wires,
@@ -206,8 +209,6 @@ reason, and CI reports them as skipped. At the time of writing:
   of the interface specification allows.
 - `top_reduced_seq_bw`: 84.6% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
-- `make formal` fails: the `lh_rh` induction does not close with the harness
-  model (see the verification document).
 
 Other known weaknesses and gaps:
 
