@@ -35,12 +35,16 @@ module lh_bank #(
     output wire [BANKS-1:0]           wr_ok,
     output wire [RANKS-1:0]           preab_ok,
     output wire [RANKS-1:0]           refab_ok,
-    output wire [RANKS*4-1:0]         refsb_ok
+    output wire [RANKS*4-1:0]         refsb_ok,
+    output wire                       timers_running
 );
 
   localparam TIMER_W = 8;
   localparam LONG_TIMER_W = 10;
   localparam FAW_SLOTS = 4;
+  localparam RANK_TIMERS = 6;
+  localparam GROUP_TIMERS = 4;
+  localparam BANK_TIMERS = 3;
 
   // issue register decode
   wire [3:0] row_op;
@@ -123,6 +127,12 @@ module lh_bank #(
   wire [GROUPS-1:0] wtr_l_ready;
   wire rtw_ready;
 
+  // timers still counting, by rank, bank group and bank
+  wire rtw_running;
+  wire [RANKS-1:0] rank_running;
+  wire [GROUPS-1:0] group_running;
+  wire [BANKS-1:0] bank_running;
+
   // per-bank state
   wire [BANKS-1:0] open_next;
   wire [BANKS-1:0] act_ready;
@@ -144,7 +154,8 @@ module lh_bank #(
       .load(col_rd),
       .load_value(cfg_t_rtw),
       .ready(rtw_ready),
-      .ready_next(rtw_next_unused)
+      .ready_next(rtw_next_unused),
+      .running(rtw_running)
   );
 
   genvar r;
@@ -165,6 +176,8 @@ module lh_bank #(
       wire wtr_s_next_unused;
       wire rfc_ready_unused;
       wire rank_cas_next_unused;
+      wire [RANK_TIMERS-1:0] running;
+      wire [FAW_SLOTS-1:0] faw_running;
 
       lh_bank_timer #(
           .WIDTH(TIMER_W),
@@ -175,7 +188,8 @@ module lh_bank #(
           .load(row_act & row_hit),
           .load_value(cfg_t_rrd_s),
           .ready(rrd_s_ready[r]),
-          .ready_next(rrd_s_next_unused)
+          .ready_next(rrd_s_next_unused),
+          .running(running[0])
       );
 
       lh_bank_timer #(
@@ -187,7 +201,8 @@ module lh_bank #(
           .load(col_rd & col_hit),
           .load_value(cfg_t_ccd_s),
           .ready(ccd_s_rd_ready[r]),
-          .ready_next(ccd_s_rd_next_unused)
+          .ready_next(ccd_s_rd_next_unused),
+          .running(running[1])
       );
 
       lh_bank_timer #(
@@ -199,7 +214,8 @@ module lh_bank #(
           .load(col_wr & col_hit),
           .load_value(cfg_t_ccd_s),
           .ready(ccd_s_wr_ready[r]),
-          .ready_next(ccd_s_wr_next_unused)
+          .ready_next(ccd_s_wr_next_unused),
+          .running(running[2])
       );
 
       lh_bank_timer #(
@@ -211,7 +227,8 @@ module lh_bank #(
           .load(col_wr & col_hit),
           .load_value(cfg_t_wtr_s),
           .ready(wtr_s_ready[r]),
-          .ready_next(wtr_s_next_unused)
+          .ready_next(wtr_s_next_unused),
+          .running(running[3])
       );
 
       lh_bank_timer #(
@@ -223,7 +240,8 @@ module lh_bank #(
           .load((row_refab | row_refsb) & row_hit),
           .load_value(row_refab ? cfg_t_rfc1 : cfg_t_rfcsb),
           .ready(rfc_ready_unused),
-          .ready_next(rfc_ready_next[r])
+          .ready_next(rfc_ready_next[r]),
+          .running(running[4])
       );
 
       lh_bank_timer #(
@@ -235,7 +253,8 @@ module lh_bank #(
           .load(col_any & col_hit),
           .load_value(cfg_t_rank),
           .ready(rank_cas_ready[r]),
-          .ready_next(rank_cas_next_unused)
+          .ready_next(rank_cas_next_unused),
+          .running(running[5])
       );
 
       // four activate window, one timer per remembered activate
@@ -251,7 +270,8 @@ module lh_bank #(
             .load(row_act & row_hit & (faw_pointer_reg == f)),
             .load_value(cfg_t_faw),
             .ready(faw_ready[f]),
-            .ready_next(faw_next_unused)
+            .ready_next(faw_next_unused),
+            .running(faw_running[f])
         );
       end
 
@@ -265,6 +285,7 @@ module lh_bank #(
 
       // an activate in the issue register becomes the newest of the window
       assign faw_ok[r] = (row_act & row_hit) ? faw_ready[faw_pointer_after] : faw_ready[faw_pointer_reg];
+      assign rank_running[r] = |running | |faw_running;
     end
 
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
@@ -278,6 +299,7 @@ module lh_bank #(
       wire ccd_l_rd_next_unused;
       wire ccd_l_wr_next_unused;
       wire wtr_l_next_unused;
+      wire [GROUP_TIMERS-1:0] running;
 
       lh_bank_timer #(
           .WIDTH(TIMER_W),
@@ -288,7 +310,8 @@ module lh_bank #(
           .load(row_act & row_hit),
           .load_value(cfg_t_rrd_l),
           .ready(rrd_l_ready[g]),
-          .ready_next(rrd_l_next_unused)
+          .ready_next(rrd_l_next_unused),
+          .running(running[0])
       );
 
       lh_bank_timer #(
@@ -300,7 +323,8 @@ module lh_bank #(
           .load(col_rd & col_hit),
           .load_value(cfg_t_ccd_l),
           .ready(ccd_l_rd_ready[g]),
-          .ready_next(ccd_l_rd_next_unused)
+          .ready_next(ccd_l_rd_next_unused),
+          .running(running[1])
       );
 
       lh_bank_timer #(
@@ -312,7 +336,8 @@ module lh_bank #(
           .load(col_wr & col_hit),
           .load_value(cfg_t_ccd_l),
           .ready(ccd_l_wr_ready[g]),
-          .ready_next(ccd_l_wr_next_unused)
+          .ready_next(ccd_l_wr_next_unused),
+          .running(running[2])
       );
 
       lh_bank_timer #(
@@ -324,8 +349,11 @@ module lh_bank #(
           .load(col_wr & col_hit),
           .load_value(cfg_t_wtr_l),
           .ready(wtr_l_ready[g]),
-          .ready_next(wtr_l_next_unused)
+          .ready_next(wtr_l_next_unused),
+          .running(running[3])
       );
+
+      assign group_running[g] = |running;
     end
 
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
@@ -348,6 +376,7 @@ module lh_bank #(
       wire other_rank_ready = (RANKS > 1) ? rank_cas_ready[OTHER_RANK] : 1'b1;
       wire other_rank_cas = (RANKS > 1) ? (col_any & ~col_rank_hit) : 1'b0;
       wire cas_next_unused;
+      wire [BANK_TIMERS-1:0] running;
 
       wire act_load = (row_bank_hit & (row_act | row_pre)) | (row_rank_hit & (row_preab | row_refab))
                     | refsb_hit | (col_bank_hit & col_ap);
@@ -364,7 +393,8 @@ module lh_bank #(
           .load(act_load),
           .load_value(act_load_value),
           .ready(act_ready[b]),
-          .ready_next(act_ready_next[b])
+          .ready_next(act_ready_next[b]),
+          .running(running[0])
       );
 
       lh_bank_timer #(
@@ -376,7 +406,8 @@ module lh_bank #(
           .load(row_bank_hit & row_act),
           .load_value(cfg_t_rcd),
           .ready(cas_ready[b]),
-          .ready_next(cas_next_unused)
+          .ready_next(cas_next_unused),
+          .running(running[1])
       );
 
       lh_bank_timer #(
@@ -389,8 +420,11 @@ module lh_bank #(
           .load_value((row_bank_hit & row_act) ? cfg_t_ras :
                       (col_rd ? cfg_t_rtp : cfg_t_wr)),
           .ready(pre_ready[b]),
-          .ready_next(pre_ready_next[b])
+          .ready_next(pre_ready_next[b]),
+          .running(running[2])
       );
+
+      assign bank_running[b] = |running;
 
       // open row
       assign open_next[b] = (row_bank_hit & row_act) |
@@ -472,7 +506,19 @@ module lh_bank #(
     end
   endgenerate
 
+  // timers running, a cycle after the counts
+  reg timers_running_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timers_running_reg <= 1'b0;
+    end else begin
+      timers_running_reg <= rtw_running | |rank_running | |group_running | |bank_running;
+    end
+  end
+
   assign bank_open = open_reg;
   assign bank_row = row_reg;
+  assign timers_running = timers_running_reg;
 
 endmodule

@@ -7,7 +7,8 @@ module lh_bank_timer #(
     input  wire             load,
     input  wire [WIDTH-1:0] load_value,
     output wire             ready,
-    output wire             ready_next
+    output wire             ready_next,
+    output wire             running
 );
 
   // the load comes from the issue register and the pick runs one cycle ahead of it, so a
@@ -42,6 +43,7 @@ module lh_bank_timer #(
 
   assign ready_next = (count_next <= FREE_CYCLES);
   assign ready = ready_reg;
+  assign running = (count_reg != {WIDTH{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin

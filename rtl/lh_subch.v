@@ -181,6 +181,7 @@ module lh_subch (
   wire [RANKS-1:0] preab_ok;
   wire [RANKS-1:0] refab_ok;
   wire [RANKS*4-1:0] refsb_ok;
+  wire timers_running;
 
   lh_bank u_bank (
       .clk(sched_clk),
@@ -212,7 +213,8 @@ module lh_subch (
       .wr_ok(wr_ok),
       .preab_ok(preab_ok),
       .refab_ok(refab_ok),
-      .refsb_ok(refsb_ok)
+      .refsb_ok(refsb_ok),
+      .timers_running(timers_running)
   );
 
   // refresh
@@ -602,23 +604,7 @@ module lh_subch (
     end
   endgenerate
 
-  // scheduler settle time
-  // every bank and rank timer is loaded by a command and runs at most 1,023 cycles (T_RFC1 at
-  // its largest), so the scheduler group stays clocked that long after its last command
-  localparam SETTLE_W = 10;
-
   wire cmd_any = (row_op != `LH_OP_NOP) || (col_op != `LH_OP_NOP);
-  reg [SETTLE_W-1:0] settle_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      settle_reg <= {SETTLE_W{1'b0}};
-    end else if (cmd_any) begin
-      settle_reg <= {SETTLE_W{1'b1}};
-    end else if (settle_reg != {SETTLE_W{1'b0}}) begin
-      settle_reg <= settle_reg - 1'b1;
-    end
-  end
 
   // ecc settle time, a read until its data has been decoded, a write line until it is encoded
   localparam ECC_SETTLE_W = 7;
@@ -648,8 +634,7 @@ module lh_subch (
   assign group_input[GROUP_QUEUE] = |rd_voq_valid | |wr_voq_valid | |wr_data_valid | scrub_rd_valid |
       scrub_wr_valid | merge_valid;
 
-  assign group_busy[GROUP_SCHED] = cmd_any | |bank_open | (settle_reg != {SETTLE_W{1'b0}}) | ~mit_idle |
-      ~sched_idle;
+  assign group_busy[GROUP_SCHED] = cmd_any | |bank_open | timers_running | ~mit_idle | ~sched_idle;
   assign group_input[GROUP_SCHED] = trig_valid | |((ref_due | ref_pull_ok) & ~rank_block);
 
   assign group_busy[GROUP_TRACKER] = ~rh_idle;
@@ -659,8 +644,9 @@ module lh_subch (
   assign group_busy[GROUP_ECC] = (ecc_settle_reg != {ECC_SETTLE_W{1'b0}});
   assign group_input[GROUP_ECC] = ecc_input;
 
-  // each group stays clocked for 8 cycles after its last work, which clears the registered
-  // pulses at its outputs and the stage E copy of the tracker
+  // each group stays clocked for 8 cycles after its last work. This clears the registered pulses
+  // at its outputs, the stage E copy of the tracker, the ACT stages of lh_mit and the readiness
+  // registers of lh_bank, whose timers_running trails the counts by a cycle.
   localparam [3:0] TAIL = 4'd8;
 
   wire [3:0] group_hold;
