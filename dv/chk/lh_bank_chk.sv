@@ -31,7 +31,11 @@ module lh_bank_chk #(
     input logic [BANKS-1:0]           act_ok,
     input logic [BANKS-1:0]           pre_ok,
     input logic [BANKS-1:0]           rd_ok,
-    input logic [BANKS-1:0]           wr_ok
+    input logic [BANKS-1:0]           wr_ok,
+    input logic [RANKS-1:0]           preab_ok,
+    input logic [RANKS-1:0]           refab_ok,
+    input logic [RANKS*4-1:0]         refsb_ok,
+    input logic                       timers_running
 );
 
   localparam longint NEVER = -(longint'(1) << 30);
@@ -174,6 +178,41 @@ module lh_bank_chk #(
       else $error("lh_bank_chk: pre, rd or wr ok on closed bank %0d", b);
     end
   endgenerate
+
+  // with no timer running and no command in this cycle or the last, readiness follows the open
+  // banks alone, so the scheduler group may be gated
+  logic issue_empty_reg;
+  wire issue_empty = (row_op == `LH_OP_NOP) && (col_op == `LH_OP_NOP);
+  wire at_rest = !timers_running && issue_empty && issue_empty_reg;
+  logic [RANKS-1:0] rest_preab;
+  logic [RANKS-1:0] rest_refab;
+  logic [RANKS*4-1:0] rest_refsb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) issue_empty_reg <= 1'b0;
+    else issue_empty_reg <= issue_empty;
+  end
+
+  always_comb begin
+    for (int r = 0; r < RANKS; r++) begin
+      rest_preab[r] = |bank_open[r*`LH_BANKS+:`LH_BANKS];
+      rest_refab[r] = !rest_preab[r];
+      for (int k = 0; k < 4; k++) begin
+        rest_refsb[r*4+k] = 1'b1;
+        for (int g = 0; g < BGS; g++) if (bank_open[r*`LH_BANKS+g*4+k]) rest_refsb[r*4+k] = 1'b0;
+      end
+    end
+  end
+
+  a_rest_readiness :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   at_rest |-> act_ok == ~bank_open && pre_ok == bank_open && rd_ok == bank_open &&
+                               wr_ok == bank_open && preab_ok == rest_preab && refab_ok == rest_refab &&
+                               refsb_ok == rest_refsb)
+  else $error("lh_bank_chk: readiness held back with no timer running at cycle %0d", cycle);
+
+  c_rest :
+  cover property (@(posedge clk) disable iff (!rst_n) at_rest && bank_open == '0);
 
   wire rows_unused = ^{bank_row, cfg_t_rfc1, cfg_t_rfcsb};
 

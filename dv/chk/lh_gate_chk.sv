@@ -22,6 +22,7 @@ module lh_gate_chk #(
     input logic [`LH_CMD_W-1:0] cmd0,
     input logic [`LH_CMD_W-1:0] cmd1,
     input logic [    BANKS-1:0] bank_open,
+    input logic                 timers_running,
     input logic                 mit_idle,
     input logic                 rh_clear_all,
     input logic                 tracker_lost,
@@ -79,7 +80,7 @@ module lh_gate_chk #(
   a_sched_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !gate_enable[Sched] |-> row_op == `LH_OP_NOP && col_op == `LH_OP_NOP && bank_open == '0 &&
-                                           mit_idle && sched_idle)
+                                           !timers_running && mit_idle && sched_idle)
   else $error("lh_gate_chk: scheduler group gated with work");
 
   a_tracker_empty :
@@ -116,6 +117,7 @@ bind lh_subch lh_gate_chk u_lh_gate_chk (
     .cmd0(cmd0),
     .cmd1(cmd1),
     .bank_open(bank_open),
+    .timers_running(timers_running),
     .mit_idle(mit_idle),
     .rh_clear_all(rh_clear_all),
     .tracker_lost(tracker_lost),
