@@ -219,6 +219,11 @@ timer with one load value takes the shorter count at its next load, so a
 command after the apply is timed from its predecessor by the new value only.
 Timers are 8 bits wide, and 10 bits where a refresh time or a sum is loaded.
 
+``timers_running`` is registered from the OR of every bank, bank-group and rank
+timer whose count is not zero, so it is high in the cycle after such a count
+and low one cycle after the last count reaches zero. The clock gate of the
+scheduler group uses it (see `Clock-gate groups`_).
+
 Scheduler (lh_sched)
 --------------------
 
@@ -1251,20 +1256,33 @@ export, as follows.
 group       busy in ``lh_subch``
 ==========  ==================================================================
 queue       ``idle`` of ``lh_sched`` is low (either queue holds an entry)
-scheduler   a command in ``cmd0`` or ``cmd1``, an open bank, ``lh_mit`` not
-            idle, a queue entry, or a command in the last 1,023 cycles
+scheduler   a command in ``cmd0`` or ``cmd1``, an open bank,
+            ``timers_running`` of ``lh_bank``, ``lh_mit`` not idle, or a
+            queue entry
 tracker     ``idle`` of ``lh_rh`` is low
 ECC         RL + 8 cycles after an RD or RDA in ``cmd1``, 8 cycles after any
             other input of the group
 ==========  ==================================================================
 
-Every timer of ``lh_bank`` is loaded by a command and none runs longer than
-``T_RFC1`` at its largest value (1,023 cycles), so the count of 1,023 cycles
-after the last command stands for the timers and the ACT stages of
-``lh_mit`` without a busy output from either unit. Each group also stays
-enabled for 8 cycles after its last cycle with a busy or input term. This
-clears the registered pulses at the group's outputs and the stage E copy of
-the tracker, which outlive the busy terms by a cycle or two.
+Each group stays enabled for 8 cycles after its last cycle with a busy or
+input term. This clears the registered pulses at the group's outputs, the
+stage E copy of the tracker, the three ACT stages of ``lh_mit`` and the
+readiness registers of ``lh_bank``, which outlive the busy terms by up to three
+cycles. The scheduler group is therefore gated 9 cycles after the last of its
+bank, bank-group and rank timers has reached zero, with every readiness output
+of ``lh_bank`` at its resting value (each bank ready for the command its
+open state allows).
+
+Nothing else in the scheduler group needs the clock while it is idle. The
+refresh credits and postponement counts are in ``lh_ref`` and the power states
+and their timers in ``lh_pm``, and neither unit is gated. A refresh request
+(``ref_due`` or ``ref_pull_ok`` of a rank not in ``rank_block``), a power
+command request (``pm_valid``) and a trigger are inputs of the group, so each
+enables it in the cycle in which the row picker can take it. Queued mitigation
+work keeps ``lh_mit`` busy. The remaining registers of the group (write mode,
+mode and rank run counts, the read hold after a stalled write mode, the page
+predictors) only steer the choice among queued entries. A gated group keeps
+them at values they can also reach while clocked.
 
 ``lh_phy`` is not gated. Its write data delay and read tag pipe sit in the
 same module as the registered init done and the PHY read error rule, which
