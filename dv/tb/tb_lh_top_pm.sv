@@ -411,22 +411,65 @@
     pm_report("pm_tracker");
   endtask
 
+  // window boundaries of one rank, in a test in which other ranks sleep and refresh nothing
+  task automatic pm_wait_rank_boundaries(int sub, int rank, longint count, longint limit);
+    longint target;
+    longint start;
+    target = refresh_sets[sub][rank] / rh_window + count;
+    start = cycle;
+    while (refresh_sets[sub][rank] / rh_window < target) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        errors++;
+        $display("ERROR subchannel %0d rank %0d: %0d window boundaries not passed within %0d cycles", sub, rank,
+                 count, limit);
+        return;
+      end
+    end
+  endtask
+
+  // A rank's refreshes stay within POSTPONE behind and PULLIN ahead of the intervals that have
+  // ended (4 each in the test configuration), also after an SRX, which restarts the count. From
+  // any cycle, n boundaries of a window of rh_window sets therefore pass within
+  // (n x window + 4 + 4 + 1) intervals of T_REFI2.
+  function automatic longint pm_boundary_limit(longint count, longint window);
+    return (count * window + 9) * T_REFI2_RESET;
+  endfunction
+
   // an attack before self-refresh, and again from the first cycle after the SRX
   task automatic run_pm_attack();
     int samples[2];
     int oracle_violations;
+    longint window;
+    longint budget;
+    longint attack_at;
+    longint attack_cycles;
+
+    // Cycle budget: the settling, attack and post-SRX boundaries (3, 1 and 3) by the rule
+    // above, the two drains and the self-refresh entry at their limits of 20,000, the 1,000
+    // cycles asleep, and 1,000 for the register accesses. The ranks enter self-refresh
+    // together, so the entry takes one limit. A window is 16 sets (REFS 8 in fine granularity).
+    window = 16;
+    budget = 2 * pm_boundary_limit(3, window) + pm_boundary_limit(1, window) + 3 * 20000 + 2 * 1000;
+    watchdog = cycle + budget;
+
     rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
     many_sided(0, 4000, 8, 2);
     start_attack(0);
-    wait_boundaries(1, 200000);
+    wait_boundaries(1, pm_boundary_limit(1, window));
     stop_attack(0, 20000);
 
     pm_enable(32, 300, PM_PD_EN | PM_SR_EN);
     for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
     repeat (1000) @(negedge clk);
     apb_read(REG_RH_MIT_SAMPLE, samples[0]);
+
+    // subchannel 1 has no demand and stays in self-refresh, so only the attacked rank's
+    // boundaries are counted
+    attack_at = cycle;
     start_attack(0);
-    wait_boundaries(3, 400000);
+    pm_wait_rank_boundaries(0, 0, 3, pm_boundary_limit(3, window));
+    attack_cycles = cycle - attack_at;
     stop_attack(0, 20000);
     apb_read(REG_RH_MIT_SAMPLE, samples[1]);
     oracle_violations = dram0.oracle_violation_total();
@@ -444,6 +487,8 @@
       errors++;
       $display("ERROR the attack after the SRX was not sampled (%0d SRX)", pm_srx_count[0]);
     end
+    $display("PM %s: three windows after the SRX in %0d cycles (limit %0d), test budget %0d cycles",
+             test_name("pm_attack"), attack_cycles, pm_boundary_limit(3, window), budget);
     pm_report("pm_attack");
   endtask
 
