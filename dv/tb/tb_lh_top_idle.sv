@@ -1,6 +1,6 @@
   // idle clock gating
-  // PM_SR_IDLE is lowered from its reset value of 16,384 because the scheduler group must run
-  // refresh until self-refresh is entered, and at the reset value that alone is 8% of the period
+  // PM_SR_IDLE is lowered from its reset value of 16,384, so that most of the period is spent in
+  // self-refresh; pm_idle_regs measures the groups at the reset values
   localparam longint IdlePeriod = 200000;
   localparam real IdleTarget = 95.0;
   localparam int IdleSrIdle = 4096;
