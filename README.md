@@ -125,8 +125,8 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | the same with 16-line sequential bursts on the benign port | 80% | 50.2% with metering off, 26.4% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | not met, see known issues | `make test-top_rh_benign` |
-| idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 97.4%, tracker 100%, ECC 100% in both subchannels; 0 | `make test-top_pm_idle` |
-| the same at the reset idle times (PM_SR_IDLE 16,384), from the `PM_OFF_` counters | 95% each | scheduler 91.4% (not met), queue, tracker and ECC 100% | `make test-top_pm_idle_regs` |
+| idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 98.79% and 98.75%, tracker 100%, ECC 100% in the two subchannels; 0 | `make test-top_pm_idle` |
+| the same at the reset idle times and power timers (PM_PD_IDLE 256, PM_SR_IDLE 16,384) with power-down and self-refresh enabled, from the `PM_OFF_` counters | 95% each | full build: scheduler 97.8%, queue, tracker and ECC 100%; reduced build: scheduler 97.8%, queue, tracker and ECC 100% | `make test-top_pm_idle_regs`, `make test-top_reduced_pm_idle_regs` |
 | patrol scrub pass at ROW_BITS 12, reduced build, interval 4 | every line once, at least N times the interval | 4,194,304 lines in 16,777,280 cycles, one pass event | `make test-lh_scrub` |
 | tracker against its reference model, trigger and event outputs cycle by cycle | no mismatch | no mismatch in 11 tests | `make test-lh_rh_random` and the other `lh_rh_*` tests |
 | ordering model | under 5 minutes | 3,387,462 states, no error, 2 to 3 minutes | `make model` |
@@ -196,11 +196,6 @@ reason, and CI reports them as skipped. At the time of writing:
 - `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
   with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
   sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
-- At the reset `PM_SR_IDLE` of 16,384 cycles the scheduler group is gated on
-  only 91.4% of a 200,000-cycle idle period, because refresh keeps it busy
-  until self-refresh is entered. With 4,096 the target is met.
-- `top_pm_attack` ran into the testbench's cycle watchdog with reads still
-  completing, under one random initial state. No hang has been found.
 - The ECC counter modes fail: registering the PHY inputs at the block boundary
   moved every ECC event one cycle later than the error-log and counter timing
   of the interface specification allows.
