@@ -1269,7 +1269,7 @@ input term. This clears the registered pulses at the group's outputs, the
 stage E copy of the tracker, the three ACT stages of ``lh_mit`` and the
 readiness registers of ``lh_bank``, which outlive the busy terms by up to three
 cycles. The scheduler group is therefore gated 9 cycles after the last of its
-bank, bank-group and rank timers has reached zero, with every readiness output
+bank, bank-group and rank timers has reached zero at the earliest, with every readiness output
 of ``lh_bank`` at its resting value (each bank ready for the command its
 open state allows).
 
@@ -1278,7 +1278,7 @@ refresh credits and postponement counts are in ``lh_ref`` and the power states
 and their timers in ``lh_pm``, and neither unit is gated. A refresh request
 (``ref_due`` or ``ref_pull_ok`` of a rank not in ``rank_block``), a power
 command request (``pm_valid``) and a trigger are inputs of the group, so each
-enables it in the cycle in which the row picker can take it. Queued mitigation
+enables it in the cycle in which the group takes it. Queued mitigation
 work keeps ``lh_mit`` busy. The remaining registers of the group (write mode,
 mode and rank run counts, the read hold after a stalled write mode, the page
 predictors) only steer the choice among queued entries. A gated group keeps
