@@ -456,8 +456,10 @@ offset   name            access  fields
 =======  ==============  ======  ===========================================
 
 CNT counters are 32-bit, saturate at all ones, are not changed by a read, and
-are cleared by a write of any value. A counter cleared in the cycle of an event
-reads 1, and an IRQ_STATUS bit cleared in the cycle of a new event stays set. The counters of subchannel 1 read as zero in the reduced build.
+are cleared by a write of any value. A counter cleared in the cycle in which an
+event reaches it reads 1, and an IRQ_STATUS bit cleared in that cycle stays set.
+The cycle in which an ECC event reaches the registers is given in `ECC event
+timing`_. The counters of subchannel 1 read as zero in the reduced build.
 
 STATUS:
 
@@ -1204,7 +1206,7 @@ its VALID bit is set and its DEVICE is 0 to 9. A mark with DEVICE 10 to 15 is
 held as written and has no effect on decoding. Reads of a rank with a mark in
 force are decoded with that device as an erasure (see `Error correction`_).
 
-Software sets or clears a mark by writing the register. A burst that arrives on
+Software sets or clears a mark by writing the register. A burst seen on
 ``m_phyS_rdata`` in the cycle of the write's access phase or later is decoded
 with the new mark, and an earlier burst with the old one. The outcome of a
 burst, and with it the response, counters, ``IRQ_STATUS`` bits, automatic
@@ -1219,14 +1221,16 @@ erasure-corrected) located on that device, and stops at 255. When
 ``MARK_CFG.THRESHOLD`` is not zero and a corrected burst brings its counter to
 exactly THRESHOLD, and its rank has no mark in force, the rank's mark is set to
 VALID with that device and ``IRQ_STATUS.MARK_AUTO`` is set. The counting and
-marking work whether ``LOCK`` is set or not. A burst that arrives on
-``m_phyS_rdata`` three or more cycles after the burst that reached the threshold
-is decoded with the new mark. An automatic mark never replaces a mark in force.
-When software writes the ``MARK`` register of that subchannel in the same cycle,
-the write takes effect, the automatic mark is not made and ``MARK_AUTO`` is not
-set. THRESHOLD 0, the reset value, turns automatic marking off. Every
-accepted write to ``MARK_CFG`` clears all counters, and a corrected burst in
-the cycle of that write is not counted. Software that wants errors to age out
+marking work whether ``LOCK`` is set or not. The mark is made in the event
+cycle of the burst that reached the threshold, so a burst seen on
+``m_phyS_rdata`` three or more cycles after that burst is decoded with the new
+mark and a burst one or two cycles after it with the old one. An automatic mark
+never replaces a mark in force. When software writes the ``MARK`` register of
+that subchannel in the event cycle, the write takes effect, the automatic mark
+is not made and ``MARK_AUTO`` is not set. THRESHOLD 0, the reset value, turns
+automatic marking off. Every accepted write to ``MARK_CFG`` clears all
+counters, and a corrected burst whose event cycle is the cycle of that write is
+not counted. Software that wants errors to age out
 rewrites ``MARK_CFG`` periodically. Reset clears the counters
 and the marks.
 
@@ -1335,11 +1339,38 @@ Events of both subchannels in one cycle are taken in subchannel order, 0 first.
 last clear, because each of them overwrites a latest record that is not also
 the first, and ``IRQ_STATUS.LOG_OVERFLOW`` is set in the cycle OVERFLOW changes
 from 0 to 1. A write with bit 0 set to ``LOG_STATUS`` empties both records and
-clears OVERFLOW. An event in the cycle of that write is recorded after the clear.
+clears OVERFLOW. An event whose event cycle is the cycle of that write is
+recorded after the clear.
 
-An event of a burst that arrives on ``m_phyS_rdata`` in cycle t is in the log,
-the counters and ``IRQ_STATUS`` for an APB read whose access phase is in cycle
-t + 4 or later.
+ECC event timing
+~~~~~~~~~~~~~~~~
+
+Every latency of the error path is counted from a cycle seen at the ports: the
+cycle t in which ``m_phyS_rdata_valid`` is high with the burst of a read, or the
+cycle w of an APB access phase. The event of a burst seen in cycle t reaches the
+counters (``ECC_CE``, ``ECC_UE``, ``ECC_EC`` and the automatic marking counts),
+``IRQ_STATUS``, the marks and the log in cycle t + 3, its event cycle, and they
+hold it from cycle t + 4.
+
+==============================  ============================================================
+cause                           effect
+==============================  ============================================================
+burst seen in cycle t           decoded with the marks written by access phases in cycle t
+                                or earlier and the automatic marks of bursts seen in cycle
+                                t - 3 or earlier
+burst seen in cycle t           event cycle t + 3, counted, logged and its ``IRQ_STATUS``
+                                bits set there, and an automatic mark made there
+``MARK0`` or ``MARK1`` written  decodes bursts seen in cycle w or later, read back from
+in cycle w                      cycle w + 1
+counter written (cleared),      applied in cycle w ahead of the events of that cycle, so
+``IRQ_STATUS`` bit cleared,     the events of bursts seen in cycle w - 3 or later come after
+log cleared or ``MARK_CFG``     it and those of bursts seen in cycle w - 4 or earlier before
+written in cycle w              it
+register read in cycle w        returns the events of bursts seen in cycle w - 4 or earlier
+==============================  ============================================================
+
+Within a cycle, the register write of that cycle is taken first and the events
+then in subchannel order, 0 first.
 
 Test configuration
 ------------------
