@@ -1,3 +1,4 @@
+#include <limits.h>
 #include <string.h>
 #include "lh_regs.h"
 #include "lh_cmodel_ecc.h"
@@ -7,16 +8,28 @@
 #define RANKS 2
 #define COUNT_MAX 255u
 #define NEVER (-1LL)
+/* a burst at the port in cycle t reaches the registers in cycle t + 3 */
+#define EVENT_DELAY 3
+#define QUEUE_SIZE 16
+
+typedef struct {
+  long long due;
+  int outcome;
+  int source;
+  int sub;
+  int rank;
+  int device;
+  int bg;
+  int bank;
+  int row;
+  int col;
+} ras_event_t;
 
 typedef struct {
   int reduced;
   int lock;
   uint32_t mark[SUBS];
   long long mark_write_cycle[SUBS];
-  /* decode keeps the old mark until an automatic mark's third cycle */
-  int pending[SUBS][RANKS];
-  int pending_old[SUBS][RANKS];
-  long long pending_due[SUBS][RANKS];
   uint32_t threshold;
   long long cfg_write_cycle;
   uint32_t count[SUBS][RANKS][LH_ECC_DEVICES];
@@ -30,8 +43,11 @@ typedef struct {
   uint32_t latest_row;
   int log_count;
   int overflow;
-  int ambiguous;
   int events;
+  /* decoded bursts whose events have not reached the registers */
+  ras_event_t queue[QUEUE_SIZE];
+  int queue_head;
+  int queue_count;
 } ras_state_t;
 
 static ras_state_t ras;
@@ -63,23 +79,23 @@ static void count_up(uint32_t *counter)
 void lh_ras_reset(int reduced)
 {
   int s;
-  int r;
 
   memset(&ras, 0, sizeof ras);
   ras.reduced = reduced;
   ras.cfg_write_cycle = NEVER;
-  for (s = 0; s < SUBS; s++) {
+  for (s = 0; s < SUBS; s++)
     ras.mark_write_cycle[s] = NEVER;
-    for (r = 0; r < RANKS; r++)
-      ras.pending_old[s][r] = -1;
-  }
 }
+
+static void apply_events(long long until);
 
 void lh_ras_apb_write(long long cycle, int addr, int data)
 {
   uint32_t value = (uint32_t)data;
   int s;
-  int r;
+
+  /* events of this cycle come after its writes */
+  apply_events(cycle - 1);
 
   switch ((unsigned)addr & 0xFFCu) {
   case LH_REG_LOCK:
@@ -114,8 +130,6 @@ void lh_ras_apb_write(long long cycle, int addr, int data)
     s = ((unsigned)addr & 0xFFCu) == LH_REG_MARK0 ? 0 : 1;
     ras.mark[s] = value & mark_mask(s);
     ras.mark_write_cycle[s] = cycle;
-    for (r = 0; r < RANKS; r++)
-      ras.pending[s][r] = 0;
     break;
   case LH_REG_MARK_CFG:
     if (ras.lock)
@@ -160,29 +174,75 @@ static void log_event(int type, int source, int sub, int rank, int device, int b
   }
 }
 
+/* one event in its register cycle: counters, interrupt bits, automatic marking and log */
+static void apply_event(const ras_event_t *event)
+{
+  int sub = event->sub;
+  int rank = event->rank;
+
+  switch (event->outcome) {
+  case LH_RAS_CE:
+    count_up(&ras.ce[sub]);
+    ras.irq |= LH_IRQ_ECC_CE;
+    break;
+  case LH_RAS_EC:
+    count_up(&ras.ec[sub]);
+    ras.irq |= LH_IRQ_ECC_EC;
+    break;
+  default:
+    count_up(&ras.ue[sub]);
+    ras.irq |= LH_IRQ_ECC_UE;
+    break;
+  }
+
+  /* automatic marking counts plain corrections only */
+  if (event->outcome == LH_RAS_CE && ras.cfg_write_cycle != event->due) {
+    uint32_t *counter = &ras.count[sub][rank][event->device];
+    if (*counter < COUNT_MAX)
+      (*counter)++;
+    if (ras.threshold != 0 && *counter == ras.threshold && mark_in_force(sub, rank) < 0 &&
+        ras.mark_write_cycle[sub] != event->due) {
+      ras.mark[sub] &= ~(0xF1u << (8 * rank));
+      ras.mark[sub] |= LH_MARK(rank, event->device) & mark_mask(sub);
+      ras.irq |= LH_IRQ_MARK_AUTO;
+    }
+  }
+
+  log_event(event->outcome, event->source, sub, rank, event->device, event->bg, event->bank,
+            event->row, event->col);
+}
+
+static void apply_oldest_event(void)
+{
+  apply_event(&ras.queue[ras.queue_head]);
+  ras.queue_head = (ras.queue_head + 1) % QUEUE_SIZE;
+  ras.queue_count--;
+}
+
+/* events in the order the block takes them, up to and including cycle until */
+static void apply_events(long long until)
+{
+  while (ras.queue_count > 0 && ras.queue[ras.queue_head].due <= until)
+    apply_oldest_event();
+}
+
+static void apply_all_events(void)
+{
+  apply_events(LLONG_MAX);
+}
+
 int lh_ras_burst(long long cycle, int sub, int rank, int bg, int bank, int row, int col,
                  int source, const svBitVecVal *burst, svBitVecVal *line, int *device)
 {
-  uint32_t other[LH_ECC_LINE_BYTES / 4];
-  int marked = mark_in_force(sub, rank);
+  ras_event_t *event;
+  int marked;
   int status;
   int outcome;
   int found;
-  int log_device;
 
-  /* a burst one or two cycles after an automatic mark may see either mark */
-  if (ras.pending[sub][rank]) {
-    if (cycle < ras.pending_due[sub][rank]) {
-      int other_device;
-      int old_status = lh_ecc_dpi_decode_marked(burst, other, ras.pending_old[sub][rank],
-                                                &other_device);
-      if (old_status != lh_ecc_dpi_decode_marked(burst, other, marked, &other_device))
-        ras.ambiguous++;
-      marked = ras.pending_old[sub][rank];
-    } else {
-      ras.pending[sub][rank] = 0;
-    }
-  }
+  /* the decoder sees the marks of every event up to this cycle */
+  apply_events(cycle);
+  marked = mark_in_force(sub, rank);
 
   status = lh_ecc_dpi_decode_marked(burst, line, marked, &found);
   *device = found;
@@ -201,47 +261,30 @@ int lh_ras_burst(long long cycle, int sub, int rank, int bg, int bank, int row, 
   }
   ras.events++;
 
-  switch (outcome) {
-  case LH_RAS_CE:
-    count_up(&ras.ce[sub]);
-    ras.irq |= LH_IRQ_ECC_CE;
-    break;
-  case LH_RAS_EC:
-    count_up(&ras.ec[sub]);
-    ras.irq |= LH_IRQ_ECC_EC;
-    break;
-  default:
-    count_up(&ras.ue[sub]);
-    ras.irq |= LH_IRQ_ECC_UE;
-    break;
-  }
-
-  /* automatic marking counts plain corrections only */
-  if (outcome == LH_RAS_CE && ras.cfg_write_cycle != cycle) {
-    uint32_t *counter = &ras.count[sub][rank][found];
-    if (*counter < COUNT_MAX)
-      (*counter)++;
-    if (ras.threshold != 0 && *counter == ras.threshold && mark_in_force(sub, rank) < 0 &&
-        ras.mark_write_cycle[sub] != cycle) {
-      ras.mark[sub] &= ~(0xF1u << (8 * rank));
-      ras.mark[sub] |= LH_MARK(rank, found) & mark_mask(sub);
-      ras.pending[sub][rank] = 1;
-      ras.pending_old[sub][rank] = marked;
-      ras.pending_due[sub][rank] = cycle + 3;
-      ras.irq |= LH_IRQ_MARK_AUTO;
-    }
-  }
-
+  /* two bursts a cycle for EVENT_DELAY cycles never fill the queue */
+  if (ras.queue_count == QUEUE_SIZE)
+    apply_oldest_event();
+  event = &ras.queue[(ras.queue_head + ras.queue_count) % QUEUE_SIZE];
+  ras.queue_count++;
+  event->due = cycle + EVENT_DELAY;
+  event->outcome = outcome;
+  event->source = source;
+  event->sub = sub;
+  event->rank = rank;
   if (outcome == LH_RAS_UE)
-    log_device = marked >= 0 ? marked : (int)LH_LOG_DEVICE_NONE;
+    event->device = marked >= 0 ? marked : (int)LH_LOG_DEVICE_NONE;
   else
-    log_device = found;
-  log_event(outcome, source, sub, rank, log_device, bg, bank, row, col);
+    event->device = found;
+  event->bg = bg;
+  event->bank = bank;
+  event->row = row;
+  event->col = col;
   return outcome;
 }
 
 long long lh_ras_reg(int addr)
 {
+  apply_all_events();
   switch ((unsigned)addr & 0xFFCu) {
   case LH_REG_ECC_CE0:
     return ras.ce[0];
@@ -278,22 +321,20 @@ long long lh_ras_reg(int addr)
 
 int lh_ras_irq(void)
 {
+  apply_all_events();
   return (int)ras.irq;
 }
 
 int lh_ras_mark(int sub, int rank)
 {
+  apply_all_events();
   return mark_in_force(sub, rank);
 }
 
 int lh_ras_counter(int sub, int rank, int device)
 {
+  apply_all_events();
   return (int)ras.count[sub][rank][device];
-}
-
-int lh_ras_ambiguous(void)
-{
-  return ras.ambiguous;
 }
 
 int lh_ras_events(void)

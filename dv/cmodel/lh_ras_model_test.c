@@ -85,16 +85,18 @@ static void outcomes_and_log(void)
   expect("overflow after three", lh_ras_reg(LH_REG_LOG_STATUS), 1);
   expect("irq with overflow", lh_ras_irq(), LH_IRQ_ECC_CE | LH_IRQ_ECC_UE | LH_IRQ_LOG_OVERFLOW);
 
-  /* an event in the cycle of a log clear is recorded after it */
+  /* a log clear in cycle 50 comes after the event of a burst in cycle 46 and before that of 47 */
+  single(46, 0, 0, 8);
+  expect("event in the clear cycle", single(47, 0, 1, 9), LH_RAS_CE);
   lh_ras_apb_write(50, LH_REG_LOG_STATUS, 1);
-  expect("event in the clear cycle", single(50, 0, 1, 9), LH_RAS_CE);
   expect("first after clear", lh_ras_reg(LH_REG_LOG_FIRST_INFO), 0x4D023921);
-  expect("overflow cleared", lh_ras_reg(LH_REG_LOG_STATUS), 0);
+  expect("one event after clear", lh_ras_reg(LH_REG_LOG_STATUS), 0);
 
-  /* a counter and an irq bit cleared in the cycle of an event */
+  /* a counter and an irq bit cleared in the event cycle of a burst three cycles earlier */
+  single(56, 0, 0, 1);
+  expect("event in the counter clear cycle", single(57, 0, 0, 1), LH_RAS_CE);
   lh_ras_apb_write(60, LH_REG_ECC_CE0, 0x5555);
   lh_ras_apb_write(60, LH_REG_IRQ_STATUS, LH_IRQ_ECC_CE);
-  expect("event in the counter clear cycle", single(60, 0, 0, 1), LH_RAS_CE);
   expect("counter cleared with an event reads 1", lh_ras_reg(LH_REG_ECC_CE0), 1);
   expect("irq bit set again", lh_ras_irq() & LH_IRQ_ECC_CE, LH_IRQ_ECC_CE);
 
@@ -168,24 +170,23 @@ static void automatic_marking(void)
   lh_ras_reset(0);
   lh_ras_apb_write(5, LH_REG_MARK_CFG, 3);
 
-  /* two corrections, a MARK_CFG rewrite, then the third after it is only the first */
+  /* two corrections, then a MARK_CFG rewrite in the event cycle of the third */
   single(10, 0, 1, 4);
   single(20, 0, 1, 4);
+  expect("burst three cycles before the MARK_CFG write", single(27, 0, 1, 4), LH_RAS_CE);
   lh_ras_apb_write(30, LH_REG_MARK_CFG, 3);
-  expect("burst in the MARK_CFG write cycle", single(30, 0, 1, 4), LH_RAS_CE);
   expect("not counted", lh_ras_counter(0, 1, 4), 0);
   single(40, 0, 1, 4);
   single(50, 0, 1, 4);
   expect("two after the rewrite", lh_ras_counter(0, 1, 4), 2);
   expect("no mark below the threshold", lh_ras_mark(0, 1), -1);
 
-  /* the third marks, bursts one and two cycles later may see either mark */
+  /* the third marks, a burst two cycles later is decoded without the mark and one three cycles later with it */
   single(60, 0, 1, 4);
+  expect("burst two cycles later", single(62, 0, 1, 4), LH_RAS_CE);
+  expect("burst three cycles later", single(63, 0, 1, 4), LH_RAS_EC);
   expect("marked at the threshold", lh_ras_reg(LH_REG_MARK0), 0x4100);
   expect("MARK_AUTO", lh_ras_irq() & LH_IRQ_MARK_AUTO, LH_IRQ_MARK_AUTO);
-  expect("burst one cycle later", single(61, 0, 1, 4), LH_RAS_CE);
-  expect("counted as ambiguous", lh_ras_ambiguous(), 1);
-  expect("burst three cycles later", single(63, 0, 1, 4), LH_RAS_EC);
 
   /* a mark of device 12 is not in force and is replaced */
   lh_ras_apb_write(110, LH_REG_MARK0, LH_MARK(0, 12) | LH_MARK(1, 4));
@@ -198,8 +199,8 @@ static void automatic_marking(void)
   lh_ras_apb_write(200, LH_REG_IRQ_STATUS, (int)0xFFFFFFFF);
   lh_ras_apb_write(200, LH_REG_MARK_CFG, 2);
   single(210, 1, 0, 5);
+  single(217, 1, 0, 5);
   lh_ras_apb_write(220, LH_REG_MARK1, 0);
-  single(220, 1, 0, 5);
   expect("no automatic mark beside a write", lh_ras_mark(1, 0), -1);
   expect("no MARK_AUTO beside a write", lh_ras_irq() & LH_IRQ_MARK_AUTO, 0);
 

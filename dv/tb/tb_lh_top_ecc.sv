@@ -7,7 +7,6 @@
   import "DPI-C" function longint lh_ras_reg(input int addr);
   import "DPI-C" function int lh_ras_irq();
   import "DPI-C" function int lh_ras_mark(input int sub, input int rank);
-  import "DPI-C" function int lh_ras_ambiguous();
   import "DPI-C" function int lh_ras_events();
   import "DPI-C" function longint lh_map_dpi_encode(input int sub, input int addr);
 
@@ -283,10 +282,6 @@
     if (ras_last_burst != last_burst) begin
       errors++;
       $display("ERROR %s: a read burst arrived during the register check", what);
-    end
-    if (lh_ras_ambiguous() != 0) begin
-      errors++;
-      $display("ERROR %s: %0d bursts arrived within two cycles of an automatic mark", what, lh_ras_ambiguous());
     end
     $display("%s: %0d clean, %0d corrected, %0d erasure-corrected, %0d uncorrectable bursts", what,
              ras_outcomes[RAS_CLEAN], ras_outcomes[RAS_CE], ras_outcomes[RAS_EC], ras_outcomes[RAS_UE]);
