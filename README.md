@@ -201,9 +201,6 @@ reason, and CI reports them as skipped. At the time of writing:
   until self-refresh is entered. With 4,096 the target is met.
 - `top_pm_attack` ran into the testbench's cycle watchdog with reads still
   completing, under one random initial state. No hang has been found.
-- The ECC counter modes fail: registering the PHY inputs at the block boundary
-  moved every ECC event one cycle later than the error-log and counter timing
-  of the interface specification allows.
 - `top_reduced_seq_bw`: 84.6% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 - `make formal` fails: the `lh_rh` induction does not close with the harness
