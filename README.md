@@ -206,9 +206,6 @@ reason, and CI reports them as skipped. At the time of writing:
 - `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
   with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
   sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
-- The ECC counter modes fail: registering the PHY inputs at the block boundary
-  moved every ECC event one cycle later than the error-log and counter timing
-  of the interface specification allows.
 - `top_reduced_seq_bw`: 84.6% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 
