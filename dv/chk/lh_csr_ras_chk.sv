@@ -77,7 +77,7 @@ module lh_csr_ras_chk (
                    (apb_addr == `LH_REG_MARK0 || apb_addr == `LH_REG_MARK1 ||
                     apb_addr == `LH_REG_MARK_CFG) |-> write_error);
   a_threshold_locked :
-  assert property (@(posedge clk) past_ok && $past(lock) |-> $stable(threshold_reg));
+  assert property (@(posedge clk) rst_n && past_ok && $past(lock) |-> $stable(threshold_reg));
 
   // marks move only by a write or by an automatic mark of a rank without one in force
   for (genvar s = 0; s < Subch; s++) begin : g_sub
