@@ -573,6 +573,7 @@ module tb_lh_pm;
   int sre_from_active = 0;
   int resets_in[3];
   int first_cycle_access = 0;
+  int seen_saturated = 0;
   bit was_pd[Subch][Ranks];
 
   // register bus, driven for the next cycle
@@ -585,6 +586,8 @@ module tb_lh_pm;
   int bus_data = 0;
   bit bus_read = 0;
   bit live = 0;
+  bit load_pending = 0;
+  logic [31:0] load_value;
   bit want_rst_n = 0;
   bit want_run = 0;
 
@@ -799,11 +802,26 @@ module tb_lh_pm;
     end
   endtask
 
+  // counters loaded by hierarchical reference, because saturation takes 2^30 cycles or more
+  task automatic load_counters(logic [31:0] value);
+    u_csr.g_counter[0].count_reg = value;
+    u_csr.g_counter[1].count_reg = value;
+    u_csr.g_counter[2].count_reg = value;
+    u_csr.g_counter[3].count_reg = value;
+    u_csr.g_counter[4].count_reg = value;
+    u_csr.g_counter[5].count_reg = value;
+    u_csr.g_counter[6].count_reg = value;
+    u_csr.g_counter[7].count_reg = value;
+    foreach (m_count[i]) m_count[i] = value;
+  endtask
+
   // one cycle: drive, evaluate, compare, step
   // one process runs every cycle, so the testbench code is compiled once: the model steps over
   // the cycle that ended, then the next cycle is driven, evaluated and compared
   always @(negedge clk) begin
     if (live) model_step(bus_write, bus_addr, bus_data);
+    if (load_pending) load_counters(load_value);
+    load_pending = 0;
     bus_write = pending_write;
     bus_read = pending_read;
     bus_addr = pending_addr;
@@ -1000,6 +1018,25 @@ module tb_lh_pm;
     end
   endtask
 
+  // counters loaded just below all ones, then counted into saturation and read
+  task automatic mode_saturate();
+    write_reg(RegSrIdle, 60);
+    write_reg(RegPdIdle, 4);
+    for (int round = 0; round < 20; round++) begin
+      write_reg(RegCtrl, 1 + rand_below(3));
+      load_value = 32'hFFFF_FFFF - 32'(rand_below(round % 2 == 0 ? 3 : 300));
+      load_pending = 1;
+      quiet = round % 3 != 2;
+      cycles_of(200 + rand_below(200));
+      for (int i = 0; i < Counters; i++) begin
+        if (m_count[i] == 64'hFFFF_FFFF) seen_saturated++;
+        read_reg(RegCountFirst + 4 * i);
+      end
+      quiet = 0;
+      cycles_of(50);
+    end
+  endtask
+
   // random stimulus with register writes and reads
   task automatic mode_random();
     for (int round = 0; round < 150; round++) begin
@@ -1044,6 +1081,7 @@ module tb_lh_pm;
       "self_refresh": mode_self_refresh();
       "timing": mode_timing();
       "reset": mode_reset();
+      "saturate": mode_saturate();
       "random": mode_random();
       default: $fatal(1, "unknown mode %s", mode);
     endcase
@@ -1060,6 +1098,7 @@ module tb_lh_pm;
     $display(
         "PM %s: resets in active %0d, power-down %0d, self-refresh %0d, accesses in the first cycle after reset %0d",
         mode, resets_in[0], resets_in[1], resets_in[2], first_cycle_access);
+    $display("PM %s: counters read at all ones %0d", mode, seen_saturated);
 
     // every mode must reach what it is for
     if (seen_pde == 0 || seen_pdx == 0) fail("no power-down entry and exit reached");
@@ -1071,6 +1110,7 @@ module tb_lh_pm;
       fail("a self-refresh case was not reached");
     if (mode == "reset" && (resets_in[0] == 0 || resets_in[1] == 0 || resets_in[2] == 0))
       fail("reset was not reached in every state");
+    if (mode == "saturate" && seen_saturated == 0) fail("no counter reached all ones");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
