@@ -43,6 +43,12 @@ the macros to treat as defined (``LH_REDUCED`` for a reduced-build test).
 Module headers are left out because their lines hold constants and move
 whenever a parameter is added.
 
+A line that only feeds a net named ``*_unused`` has no load, so a mutant on it
+cannot be killed. Such lines are outside the drawing, but the script does not
+pass them over yet. Eighteen lines of the current RTL can still be drawn this
+way (the line of m030 is one), so a draw is checked for them by hand before
+the table is committed.
+
 The candidate lines are shuffled by ``shuf`` with a random source made from the
 unit name alone, so a draw can be repeated. Lines are taken in that order. A
 line to which no operator applies is passed over. The first operator of the
@@ -164,6 +170,11 @@ repeat the proofs.
 Results
 -------
 
+The table holds 35 rows. m016 and m030 are proved equivalent, m026 is
+equivalent as long as init done does not fall without a reset, and m034 is
+argued equivalent without a proof, so 31 rows are live. Every live row was
+killed when it was last run.
+
 The rows were run on the committed RTL with ``scripts/mutants.sh run`` and
 ``one``. A kill names the test that failed first and what stopped it. Bound
 checkers are those of ``dv/chk``, compiled into the test.
@@ -213,6 +224,18 @@ m033   lh_mit     data     KILLED      ``lh_mit_order``, ``bank_hold`` against
                                        the model
 m034   lh_mit     control  SURVIVED    equivalent by reasoning, not proved,
                                        not waived
+m035   lh_bank    control  KILLED      ``subch_ref_ab``, ``a_rest_readiness`` of
+                                       ``lh_bank_chk`` in the first cycle
+m036   lh_rh      control  KILLED      ``lh_rh_random``, ``a_word_expected`` of
+                                       ``lh_rh_chk``
+m037   lh_pm      data     KILLED      ``lh_pm_random``, ``rank_close`` against
+                                       the model
+m038   lh_pm      control  KILLED      ``lh_pm_random``, request, close and gate
+                                       enable against the model
+m039   lh_csr_pm  data     KILLED      ``lh_pm_random``, read-only flag of the
+                                       first register read
+m040   lh_csr_pm  control  KILLED      ``lh_pm_saturate``, counter read after
+                                       saturation (the other five modes pass)
 =====  =========  =======  ==========  ==================================================
 
 m016 turns ``RANKS > 1`` into ``RANKS >= 1`` in the local parameter
@@ -236,6 +259,16 @@ only from above.
 m030 changes the reduction that feeds ``inputs_unused``, a net without a load
 that only marks unused inputs for lint, and eqy proves the module equivalent in
 the full and in the reduced build.
+
+m016 and m030 are drawing defects, a constant condition and a net without a
+load. Their lines are still in the RTL, so the rows stay in the table with
+their proofs and hold the two waivers. The script drew m035 and m036 for the
+same units on live lines, each with the unit's own tests. m035 lets the
+refresh readiness registers of ``lh_bank`` load only during reset, so after
+reset they keep the value of the last reset cycle, and the bound checker sees
+a rank held back with no timer running. m036 swaps the kept and the fresh
+table word of ``lh_rh_update``, and the checker's expected word differs at the
+first update.
 
 m029 sets ``d_heavy_window_reg`` to 1 in reset, so ``ev_heavy_window`` is high
 during reset and is seen by the register block at the edge that ends it. The
@@ -270,14 +303,26 @@ so the row is not proved equivalent, and two waivers are already taken. The
 rows of ``lh_mit`` therefore stay out of CI until m034 is proved equivalent or
 the unit gets a further live row.
 
+``lh_pm`` and ``lh_csr_pm`` had no rows before m037 to m040. Their tests are
+the modes of ``tb_lh_pm`` that share one build. m040 makes an event counter
+wrap to zero where it should saturate at all ones. The counters are 32 bits
+wide and gain at most a few counts a cycle, so no mode came near saturation
+and m040 survived. ``lh_pm_saturate`` loads every counter just below all ones
+by hierarchical reference, counts it into saturation and reads it back, which
+kills m040.
+
 CI time
 -------
 
-CI runs the rows of lh_map, lh_csr, lh_ecc, lh_axi, lh_ref, lh_phy, lh_bank
-and lh_rh. The rows of lh_sched are all killed except m026, which is the third
-equivalent row and cannot be waived while m016 and m030 hold the two waivers,
-so lh_sched stays out of CI. lh_mit stays out of CI for the same reason while
-m034 survives.
+CI runs the rows of lh_map, lh_csr, lh_ecc, lh_axi, lh_ref, lh_phy, lh_bank,
+lh_rh, lh_pm and lh_csr_pm. The rows of lh_pm and lh_csr_pm run on the small
+power manager testbench and take about ten seconds each with a built binary.
+
+lh_sched and lh_mit stay out of CI while their RTL is being changed, and their
+rows were not run again on the current RTL. Apart from that, the rows of
+lh_sched are all killed except m026, which is the third equivalent row and
+cannot be waived while m016 and m030 hold the two waivers. lh_mit waits on
+m034, which survives without a proof.
 
 The time added by lh_ref, lh_phy, lh_bank and lh_rh was measured with
 ``MUTANT_JOBS=1 scripts/mutants.sh run`` on their eleven rows, on the shared
