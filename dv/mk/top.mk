@@ -16,8 +16,8 @@ TOP_VFLAGS := --output-groups 24 --output-split-cfuncs 1000 -Idv/tb
 
 $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 
-# the tracker and chipkill modes are included into the testbench module
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
+# the mode families are included into the testbench module
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_traffic.sv dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
 	dv/tb/tb_lh_top_wait.sv dv/tb/tb_lh_top_ecc.sv dv/tb/tb_lh_top_pm.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
 
 # idle clock gating against the target of 95% gated cycles per group

@@ -377,435 +377,6 @@
     end
   endtask
 
-  // a device failed mid-traffic is corrected on every read while no mark is made
-  task automatic run_ecc_fail(int kind);
-    int device;
-    int sub;
-    int rank;
-    ras_start();
-    pick_lines(256, 300);
-    fill_lines(ecc_lines);
-    traffic_on();
-    repeat (1500) @(negedge clk);
-    if (ras_outcomes[RAS_CE] + ras_outcomes[RAS_EC] + ras_outcomes[RAS_UE] != 0) begin
-      errors++;
-      $display("ERROR events before any fault");
-    end
-
-    for (int phase = 0; phase < 4; phase++) begin
-      device = (3 + 4 * phase) % 10;
-      sub = phase % SUBCH;
-      rank = (phase / 2) % RANKS;
-      $display("fault kind %0d on subchannel %0d rank %0d device %0d at cycle %0d", kind, sub, rank, device,
-               cycle);
-      clear_faults();
-      fault_rank(sub, kind, kind == FAULT_BIT ? 50 : 100, device, 4'(5 + phase), rank);
-      repeat (2500) @(negedge clk);
-    end
-    clear_faults();
-    repeat (500) @(negedge clk);
-    stop_background(50000);
-    ras_check("device failed mid-traffic");
-    if (ras_outcomes[RAS_CE] < 100 || ras_outcomes[RAS_UE] != 0 || ras_outcomes[RAS_EC] != 0) begin
-      errors++;
-      $display("ERROR expected only corrected events, and at least 100 of them");
-    end
-    for (int s = 0; s < SUBCH; s++)
-      for (int r = 0; r < RANKS; r++)
-        if (lh_ras_mark(s, r) >= 0) begin
-          errors++;
-          $display("ERROR subchannel %0d rank %0d marked with automatic marking off", s, r);
-        end
-  endtask
-
-  // marks written with no read in flight
-  task automatic run_ecc_mark_register();
-    int mark_value[2];
-    ras_start();
-    pick_lines(128, 400);
-    fill_lines(ecc_lines);
-    mark_value = '{0, 0};
-
-    for (int s = 0; s < SUBCH; s++)
-      for (int r = 0; r < RANKS; r++) begin
-        int device;
-        device = (2 + 3 * (2 * s + r)) % 10;
-        fault_rank(s, FAULT_STUCK, 100, device, 4'(9 + r), r);
-        mark_value[s] |= (1 | (device << 4)) << (8 * r);
-        apb_set(mark_register(s), mark_value[s]);
-      end
-    traffic_on();
-    repeat (3000) @(negedge clk);
-    stop_background(50000);
-    ras_check("failed devices marked by register");
-    if (ras_outcomes[RAS_EC] < 50 || ras_outcomes[RAS_CE] != 0 || ras_outcomes[RAS_UE] != 0) begin
-      errors++;
-      $display("ERROR expected only erasure-corrected events, and at least 50 of them");
-    end
-
-    // a mark on a good device decodes clean, device 12 is not in force, and no mark corrects again
-    for (int step = 0; step < 3; step++) begin
-      longint earlier[4];
-      earlier = ras_outcomes;
-      clear_faults();
-      for (int s = 0; s < SUBCH; s++) begin
-        if (step > 0) fault_rank(s, FAULT_RANDOM, 100, 6, 4'h0, 0);
-        case (step)
-          0: apb_set(mark_register(s), REDUCED ? 'h0071 : 'h7171);
-          1: apb_set(mark_register(s), 'h00c1);
-          default: apb_set(mark_register(s), 0);
-        endcase
-      end
-      traffic_on();
-      repeat (1500) @(negedge clk);
-      stop_background(50000);
-      ras_check($sformatf("mark step %0d", step));
-      if (step == 0 && (ras_outcomes[RAS_CE] != earlier[RAS_CE] || ras_outcomes[RAS_EC] != earlier[RAS_EC] ||
-                        ras_outcomes[RAS_UE] != earlier[RAS_UE])) begin
-        errors++;
-        $display("ERROR events with good devices marked");
-      end
-      if (step > 0 && (ras_outcomes[RAS_CE] == earlier[RAS_CE] || ras_outcomes[RAS_EC] != earlier[RAS_EC])) begin
-        errors++;
-        $display("ERROR with no mark in force the failed device is not corrected as type 1");
-      end
-    end
-  endtask
-
-  // marks set and cleared while reads return
-  task automatic run_ecc_mark_traffic();
-    ras_start();
-    pick_lines(128, 420);
-    fill_lines(ecc_lines);
-    for (int s = 0; s < SUBCH; s++) fault_rank(s, FAULT_STUCK, 100, 4, 4'ha, 0);
-    traffic_on();
-    for (int i = 0; i < 40; i++) begin
-      repeat (50 + $urandom % 50) @(negedge clk);
-      // device 4 or a mark not in force, so that no read of a line can be uncorrectable
-      case (i % 3)
-        0: apb_set(mark_register($urandom % SUBCH), 'h41);
-        1: apb_set(mark_register($urandom % SUBCH), 'h01 | ((10 + $urandom % 6) << 4));
-        default: apb_set(mark_register($urandom % SUBCH), 0);
-      endcase
-    end
-    stop_background(50000);
-    ras_check("marks written under traffic");
-  endtask
-
-  // corrected bursts of one device reach the threshold and mark it
-  task automatic run_ecc_mark_auto();
-    longint probe_lines[$];
-    axi_burst burst;
-    int sub;
-    int rank;
-    int threshold;
-    threshold = 6;
-    ras_start();
-    pick_lines(128, 440);
-    fill_lines(ecc_lines);
-    sub = SUBCH - 1;
-    rank = RANKS - 1;
-    foreach (ecc_lines[i]) begin
-      int s;
-      int r;
-      int bg;
-      int bank;
-      int row;
-      int col;
-      location_of(ecc_lines[i], s, r, bg, bank, row, col);
-      if (s == sub && r == rank) probe_lines.push_back(ecc_lines[i]);
-    end
-    apb_set(`LH_REG_MARK_CFG, threshold);
-
-    // below the threshold, and a rewrite of MARK_CFG clears the counts
-    for (int round = 0; round < 2; round++) begin
-      for (int i = 0; i < threshold - 1; i++) begin
-        one_shot(probe_lines[i], i % 8, 2, 8'h21);
-        read_one(i % 4, probe_lines[i], burst);
-      end
-      ras_check($sformatf("round %0d below the threshold", round));
-      if (lh_ras_mark(sub, rank) >= 0) begin
-        errors++;
-        $display("ERROR device marked below the threshold");
-      end
-      apb_set(`LH_REG_MARK_CFG, threshold);
-    end
-
-    // a device returning random values reaches the threshold
-    fault_rank(sub, FAULT_RANDOM, 100, 7, 4'h0, rank);
-    for (int i = 0; i < threshold + 4; i++) begin
-      read_one(i % 4, probe_lines[i % probe_lines.size()], burst);
-      repeat (4) @(negedge clk);
-    end
-    ras_check("random device past the threshold");
-    if (lh_ras_mark(sub, rank) != 7) begin
-      errors++;
-      $display("ERROR device 7 not marked in the model after %0d corrected bursts", threshold);
-    end
-
-    // a mark that is not in force is replaced, also with LOCK set
-    clear_faults();
-    apb_set(mark_register(0), 'hd1);
-    apb_set(`LH_REG_LOCK, 1);
-    apb_expect_error(mark_register(0), 0, 1'b1, "MARK write under LOCK");
-    apb_expect_error(`LH_REG_MARK_CFG, 1, 1'b1, "MARK_CFG write under LOCK");
-    fault_rank(0, FAULT_STUCK, 100, 1, 4'h7, 0);
-    probe_lines.delete();
-    foreach (ecc_lines[i]) begin
-      int s;
-      int r;
-      int bg;
-      int bank;
-      int row;
-      int col;
-      location_of(ecc_lines[i], s, r, bg, bank, row, col);
-      if (s == 0 && r == 0 && probe_lines.size() < threshold + 4) probe_lines.push_back(ecc_lines[i]);
-    end
-    foreach (probe_lines[i]) begin
-      read_one(i % 4, probe_lines[i], burst);
-      repeat (4) @(negedge clk);
-    end
-    ras_check("mark not in force replaced under LOCK");
-    if (lh_ras_mark(0, 0) != 1) begin
-      errors++;
-      $display("ERROR device 1 not marked in the model");
-    end
-  endtask
-
-  // an erasure plus one more wrong symbol is uncorrectable and returned uncorrected
-  task automatic run_ecc_erasure_plus();
-    axi_burst burst;
-    int runs;
-    ras_start();
-    pick_lines(256, 460);
-    fill_lines(ecc_lines);
-    runs = 0;
-    for (int s = 0; s < SUBCH; s++)
-      for (int r = 0; r < RANKS; r++)
-        for (int marked = 0; marked < 10; marked++) begin
-          longint targets[$];
-          foreach (ecc_lines[i]) begin
-            int ts;
-            int tr;
-            int bg;
-            int bank;
-            int row;
-            int col;
-            location_of(ecc_lines[i], ts, tr, bg, bank, row, col);
-            if (ts == s && tr == r) targets.push_back(ecc_lines[i]);
-          end
-          clear_faults();
-          if (marked % 2 == 0) fault_rank(s, FAULT_STUCK, 100, marked, 4'(marked), r);
-          apb_set(mark_register(s), (1 | (marked << 4)) << (8 * r));
-          for (int j = 0; j < 3; j++) begin
-            longint line;
-            int other;
-            int codeword;
-            bit [7:0] mask;
-            line = targets[(marked * 3 + j) % targets.size()];
-            other = (marked + 1 + 3 * j + $urandom % 2) % 10;
-            if (other == marked) other = (other + 1) % 10;
-            codeword = $urandom % 8;
-            mask = 8'(1 + $urandom % 255);
-            one_shot(line, codeword, other, mask);
-            read_one(runs % 4, line, burst);
-            runs++;
-            if (!ras_line_outcome.exists(line) || ras_line_outcome[line] != RAS_UE) begin
-              errors++;
-              $display("ERROR mark %0d and device %0d codeword %0d: the model does not decode uncorrectable",
-                       marked, other, codeword);
-            end else if (burst.return_okay || burst.return_data != ras_line_data[line]) begin
-              errors++;
-              $display("ERROR mark %0d and device %0d codeword %0d mask %02h on line %h: %s", marked, other,
-                       codeword, mask, line, burst.return_okay ? "returned OKAY" :
-                       "data is not the uncorrected data symbols");
-            end
-            read_one((runs + 1) % 4, line, burst);
-            if (!burst.return_okay) begin
-              errors++;
-              $display("ERROR line %h after the one-shot error: not OKAY", line);
-            end
-          end
-
-          // a partial write whose merge read has an erasure and one more error is dropped
-          if (marked == 5) begin
-            longint line;
-            axi_burst partial;
-            line = targets[0];
-            ras_source = SOURCE_MERGE;
-            one_shot(line, 3, (marked + 2) % 10, 8'h44);
-            partial = make_burst(1'b1, 3, line * 64 + 8, 1, 3, `LH_BURST_INCR, 0);
-            agents[1].queue_burst(partial);
-            wait_done(partial, 5000, "partial write over an erasure and one more error");
-            repeat (20) @(negedge clk);
-            ras_source = SOURCE_DEMAND;
-            read_one(2, line, burst);
-          end
-        end
-    clear_faults();
-    for (int s = 0; s < SUBCH; s++) apb_set(mark_register(s), 0);
-    ras_check("erasure plus one more error");
-    $display("%0d reads with an erasure and one more error", runs);
-  endtask
-
-  // counters, interrupt bits, W1C, mask and clears in the cycle of an event
-  task automatic run_ecc_counters();
-    axi_burst burst;
-    int status;
-    int sub;
-    ras_start();
-    pick_lines(64, 480);
-    fill_lines(ecc_lines);
-    sub = SUBCH - 1;
-
-    // one of each outcome, then the log overflows on the third event
-    one_shot(ecc_lines[0], 1, 3, 8'h10);
-    read_one(0, ecc_lines[0], burst);
-    ras_check("one corrected event");
-    one_shot(ecc_lines[1], 2, 4, 8'h01);
-    one_shot(ecc_lines[1], 5, 8, 8'h80);
-    read_one(1, ecc_lines[1], burst);
-    ras_check("one uncorrectable event");
-    mark_line(ecc_lines[2], 9);
-    one_shot(ecc_lines[2], 5, 9, 8'h0f);
-    read_one(2, ecc_lines[2], burst);
-    for (int s = 0; s < SUBCH; s++) apb_set(mark_register(s), 0);
-    ras_check("one erasure-corrected event");
-
-    // W1C one bit at a time, then the mask
-    foreach (ras_irq_bits[i]) begin
-      apb_set(`LH_REG_IRQ_STATUS, 1 << ras_irq_bits[i]);
-      ras_check($sformatf("IRQ_STATUS bit %0d cleared", ras_irq_bits[i]));
-    end
-    one_shot(ecc_lines[3], 0, 0, 8'h01);
-    read_one(3, ecc_lines[3], burst);
-    apb_set(`LH_REG_IRQ_MASK, -1);
-    repeat (2) @(negedge clk);
-    if (irq) begin
-      errors++;
-      $display("ERROR irq high with every bit masked");
-    end
-    apb_set(`LH_REG_IRQ_MASK, ~1);
-    repeat (2) @(negedge clk);
-    if (!irq) begin
-      errors++;
-      $display("ERROR irq low with ECC_CE set and unmasked");
-    end
-    apb_set(`LH_REG_IRQ_MASK, 0);
-
-    // counters cleared by a write of any value
-    apb_set(`LH_REG_ECC_CE0, 0);
-    apb_set(`LH_REG_ECC_UE0, 'h1234);
-    apb_set(`LH_REG_ECC_EC0, -1);
-    apb_set(`LH_REG_LOG_STATUS, 1);
-    ras_check("counters and log cleared");
-
-    // clears racing corrected events on a failed device
-    fault_rank(sub, FAULT_STUCK, 100, 5, 4'hc, 0);
-    traffic_on();
-    for (int i = 0; i < 60; i++) begin
-      repeat ($urandom % 20) @(negedge clk);
-      case (i % 4)
-        0: apb_set(sub == 0 ? `LH_REG_ECC_CE0 : `LH_REG_ECC_CE1, 0);
-        1: apb_set(`LH_REG_IRQ_STATUS, 1);
-        2: apb_set(`LH_REG_LOG_STATUS, 1);
-        default: apb_read(`LH_REG_IRQ_STATUS, status);
-      endcase
-    end
-    stop_background(50000);
-    clear_faults();
-    ras_check("clears under corrected events");
-  endtask
-
-  // first and latest records against the faults that the device model injected
-  task automatic run_ecc_log();
-    axi_burst burst;
-    longint lines[6];
-    longint injected;
-    int device;
-    int top_bg;
-    ras_start();
-    top_bg = BGS - 1;
-    lines[0] = line_of(0, 0, 1, 2, 16'h0123, 5);
-    lines[1] = line_of(SUBCH - 1, RANKS - 1, top_bg, 3, 16'hfedc, 127);
-    lines[2] = line_of(0, RANKS - 1, top_bg, 1, 16'h8001, 64);
-    lines[3] = line_of(SUBCH - 1, 0, 0, 0, 16'h7ffe, 0);
-    lines[4] = line_of(0, 0, top_bg, 3, 16'h0f0f, 99);
-    lines[5] = line_of(SUBCH - 1, RANKS - 1, 1, 2, 16'h4242, 33);
-    begin
-      longint fill[$];
-      foreach (lines[i]) fill.push_back(lines[i]);
-      fill_lines(fill);
-    end
-    apb_set(`LH_REG_LOG_STATUS, 1);
-    ras_check("log empty");
-
-    // first event in both records
-    one_shot(lines[0], 4, 3, 8'h5a);
-    read_one(0, lines[0], burst);
-    last_injection(0, injected, device);
-    if (injected != lines[0] || device != 3) begin
-      errors++;
-      $display("ERROR device model injection at line %h device %0d, armed at %h device 3", injected, device,
-               lines[0]);
-    end
-    check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, injected, device, "first event");
-    check_log_record(1'b0, RAS_CE, SOURCE_DEMAND, injected, device, "first event");
-    ras_check("first event");
-
-    // uncorrectable with no mark
-    one_shot(lines[1], 0, 1, 8'h01);
-    one_shot(lines[1], 7, 6, 8'h02);
-    read_one(1, lines[1], burst);
-    check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[0], 3, "second event");
-    check_log_record(1'b0, RAS_UE, SOURCE_DEMAND, lines[1], DEVICE_NONE, "second event");
-    ras_check("second event");
-
-    // erasure-corrected, the third event overflows
-    apb_set(mark_register(0), (1 | (8 << 4)) << (8 * (RANKS - 1)));
-    one_shot(lines[2], 6, 8, 8'hff);
-    read_one(2, lines[2], burst);
-    last_injection(0, injected, device);
-    check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[0], 3, "third event");
-    check_log_record(1'b0, RAS_EC, SOURCE_DEMAND, injected, device, "third event");
-    ras_check("third event");
-
-    // uncorrectable with the mark in force names the marked device
-    one_shot(lines[2], 2, 0, 8'h11);
-    read_one(3, lines[2], burst);
-    check_log_record(1'b0, RAS_UE, SOURCE_DEMAND, lines[2], 8, "erasure and one more error");
-    apb_set(mark_register(0), 0);
-
-    // merge read of a partial write
-    ras_source = SOURCE_MERGE;
-    one_shot(lines[3], 3, 9, 8'h30);
-    begin
-      axi_burst partial;
-      partial = make_burst(1'b1, 3, lines[3] * 64 + 16, 1, 4, `LH_BURST_INCR, 0);
-      agents[0].queue_burst(partial);
-      wait_done(partial, 5000, "partial write");
-    end
-    repeat (20) @(negedge clk);
-    ras_source = SOURCE_DEMAND;
-    check_log_record(1'b0, RAS_CE, SOURCE_MERGE, lines[3], 9, "merge read");
-    ras_check("merge read event");
-
-    // events of both subchannels, then a clear
-    one_shot(lines[4], 1, 2, 8'h08);
-    one_shot(lines[5], 1, 7, 8'h80);
-    agents[0].queue_burst(line_burst(1'b0, 5, lines[4], 0));
-    agents[1].queue_burst(line_burst(1'b0, 5, lines[5], 0));
-    wait_idle(5000);
-    ras_check("two events");
-    apb_set(`LH_REG_LOG_STATUS, 1);
-    ras_check("log cleared");
-    one_shot(lines[5], 5, 4, 8'h44);
-    read_one(0, lines[5], burst);
-    check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[5], 4, "first event after the clear");
-    check_log_record(1'b0, RAS_CE, SOURCE_DEMAND, lines[5], 4, "first event after the clear");
-    ras_check("first event after the clear");
-  endtask
-
   // scrub lines: index i below 128 is column i of row 0, bank 0, bank group 0, rank 0
   function automatic longint scrub_line(int sub, int index);
     return line_of(sub, 0, 0, 0, 0, index);
@@ -835,71 +406,6 @@
   task automatic scrub_off();
     apb_set(`LH_REG_SCRUB_CTRL, 0);
     repeat (300) @(negedge clk);
-  endtask
-
-  // a corrected line is written back and an uncorrectable one is only logged
-  task automatic run_ecc_scrub_repair();
-    longint lines[$];
-    bit [511:0] data[$];
-    axi_burst burst;
-    bit seen;
-    ras_start();
-    for (int s = 0; s < SUBCH; s++)
-      for (int i = 0; i < 16; i++) lines.push_back(scrub_line(s, i));
-    foreach (lines[i]) begin
-      bit [511:0] value;
-      write_line(i % 4, 1, lines[i], value);
-      data.push_back(value);
-    end
-    wait_quiescent(20000);
-    foreach (lines[i]) wait_stored(lines[i], data[i], 5000);
-    for (int s = 0; s < SUBCH; s++) begin
-      store_error(lines[16*s+5], 3 + s, -1);
-      store_error(lines[16*s+9], 1, 6);
-    end
-    ras_source = SOURCE_SCRUB;
-    scrub_on(1);
-    wait_scrub_read(lines[16*(SUBCH-1)+12], 0, 20000, seen);
-    scrub_off();
-    ras_source = SOURCE_DEMAND;
-    ras_check("scrub pass over stored errors");
-
-    for (int s = 0; s < SUBCH; s++) begin
-      burst_t stored;
-      bit [639:0] coded;
-      lh_ecc_encode(data[16*s+5], coded);
-      void'(dram_peek(lines[16*s+5], stored));
-      if (stored != coded || dram_commands(lines[16*s+5], 1'b1) != 2) begin
-        errors++;
-        $display("ERROR subchannel %0d: corrected line %h not written back (%0d WR)", s, lines[16*s+5],
-                 dram_commands(lines[16*s+5], 1'b1));
-      end
-      if (dram_commands(lines[16*s+9], 1'b1) != 1) begin
-        errors++;
-        $display("ERROR subchannel %0d: uncorrectable line %h written by the scrub", s, lines[16*s+9]);
-      end
-    end
-    if (SUBCH == 1) begin
-      check_log_record(1'b1, RAS_CE, SOURCE_SCRUB, lines[5], 3, "scrub");
-      check_log_record(1'b0, RAS_UE, SOURCE_SCRUB, lines[9], DEVICE_NONE, "scrub");
-    end
-
-    // the repaired line reads clean, the uncorrectable one still fails
-    begin
-      longint events;
-      events = lh_ras_events();
-      read_one(0, lines[5], burst);
-      if (lh_ras_events() != events) begin
-        errors++;
-        $display("ERROR repaired line %h is not clean", lines[5]);
-      end
-      read_one(1, lines[9], burst);
-      if (burst.return_okay) begin
-        errors++;
-        $display("ERROR uncorrectable line %h read OKAY after the scrub", lines[9]);
-      end
-    end
-    ras_check("reads after the scrub");
   endtask
 
   // column commands to the scrub lines of subchannel 0 (row 0 of bank 0, bank group 0, rank 0)
@@ -996,205 +502,704 @@
     return port_at <= race_rd_at[col] + 10 + 2 ? 1 : 2;
   endfunction
 
-  // a port write between the scrub read of a line and its write-back wins
-  task automatic run_ecc_scrub_race();
-    longint lines[$];
-    bit [511:0] port_data[$];
-    bit [511:0] original[$];
-    axi_burst burst;
-    int delays[6] = '{0, 1, 2, 4, 6, 10};
-    int outcomes[3];
-    bit seen;
-    ras_start();
-    race_clear();
-    for (int i = 0; i < 6; i++) lines.push_back(scrub_line(0, 20 + 12 * i));
-    foreach (lines[i]) begin
-      bit [511:0] value;
-      write_line(i % 4, 1, lines[i], value);
-      original.push_back(value);
-    end
-    wait_quiescent(20000);
-    repeat (100) @(negedge clk);
-    foreach (lines[i]) store_error(lines[i], 2 + i, -1);
-    ras_source = SOURCE_SCRUB;
-    race_on = 1'b1;
-    scrub_on(1);
-    foreach (lines[i]) begin
-      axi_burst write;
-      wait_scrub_read(lines[i], 0, 20000, seen);
-      if (!seen) break;
-      repeat (delays[i]) @(negedge clk);
-      write = line_burst(1'b1, 6, lines[i], 0);
-      agents[i % 4].queue_burst(write);
-      port_data.push_back(write.line_data[0]);
-    end
-    wait_idle(20000);
-    scrub_off();
-    wait_quiescent(20000);
-    race_on = 1'b0;
-    outcomes = '{default: 0};
-    foreach (port_data[i]) begin
-      int outcome;
-      wait_stored(lines[i], port_data[i], 2000);
-      outcome = race_outcome(20 + 12 * i, original[i], port_data[i], "scrub race");
-      if (outcome >= 0) outcomes[outcome]++;
-      read_one(i % 4, lines[i], burst);
-      if (burst.return_data != port_data[i]) begin
+  // chipkill modes
+  class ecc_modes;
+
+    // a device failed mid-traffic is corrected on every read while no mark is made
+    task automatic run_ecc_fail(int kind);
+      int device;
+      int sub;
+      int rank;
+      ras_start();
+      pick_lines(256, 300);
+      fill_lines(ecc_lines);
+      traffic_on();
+      repeat (1500) @(negedge clk);
+      if (ras_outcomes[RAS_CE] + ras_outcomes[RAS_EC] + ras_outcomes[RAS_UE] != 0) begin
         errors++;
-        $display("ERROR line %h does not hold the port write after the scrub", lines[i]);
+        $display("ERROR events before any fault");
       end
-    end
-    $display("%0d of %0d lines raced with a port write: %0d written back first, %0d dropped before the return, %0d after it",
-             port_data.size(), lines.size(), outcomes[0], outcomes[1], outcomes[2]);
-    if (port_data.size() != lines.size()) errors++;
-  endtask
 
-  // background reads keep the scheduler in read mode, so a port write waits in the write queue
-  // while the scrub read returns and the write-back must be dropped at its insertion
-  task automatic run_ecc_scrub_drop();
-    longint lines[$];
-    longint busy[$];
-    bit [511:0] port_data[$];
-    bit [511:0] original[$];
-    axi_burst burst;
-    int delays[8] = '{0, 1, 2, 3, 4, 6, 8, 10};
-    int outcomes[3];
-    bit seen;
-    ras_start();
-    race_clear();
-    for (int i = 0; i < 8; i++) lines.push_back(scrub_line(0, 24 + 10 * i));
-    for (int i = 0; i < 64; i++) busy.push_back(line_of(0, 0, 1, i % 4, 600 + (i / 4) % 8, (i * 7) % 128));
-    fill_lines(busy);
-    foreach (lines[i]) begin
-      bit [511:0] value;
-      write_line(i % 4, 1, lines[i], value);
-      original.push_back(value);
-    end
-    wait_quiescent(20000);
-    repeat (100) @(negedge clk);
-    foreach (lines[i]) store_error(lines[i], i, -1);
+      for (int phase = 0; phase < 4; phase++) begin
+        device = (3 + 4 * phase) % 10;
+        sub = phase % SUBCH;
+        rank = (phase / 2) % RANKS;
+        $display("fault kind %0d on subchannel %0d rank %0d device %0d at cycle %0d", kind, sub, rank, device,
+                 cycle);
+        clear_faults();
+        fault_rank(sub, kind, kind == FAULT_BIT ? 50 : 100, device, 4'(5 + phase), rank);
+        repeat (2500) @(negedge clk);
+      end
+      clear_faults();
+      repeat (500) @(negedge clk);
+      stop_background(50000);
+      ras_check("device failed mid-traffic");
+      if (ras_outcomes[RAS_CE] < 100 || ras_outcomes[RAS_UE] != 0 || ras_outcomes[RAS_EC] != 0) begin
+        errors++;
+        $display("ERROR expected only corrected events, and at least 100 of them");
+      end
+      for (int s = 0; s < SUBCH; s++)
+        for (int r = 0; r < RANKS; r++)
+          if (lh_ras_mark(s, r) >= 0) begin
+            errors++;
+            $display("ERROR subchannel %0d rank %0d marked with automatic marking off", s, r);
+          end
+    endtask
 
-    background_on = 1'b1;
-    for (int p = 1; p < 4; p++)
-      fork
-        automatic int port = p;
-        while (background_on) begin
-          while (agents[port].read_queue.size() < 8)
-            agents[port].queue_burst(line_burst(1'b0, port + 4, busy[$urandom % busy.size()], 0));
-          @(negedge clk);
+    // marks written with no read in flight
+    task automatic run_ecc_mark_register();
+      int mark_value[2];
+      ras_start();
+      pick_lines(128, 400);
+      fill_lines(ecc_lines);
+      mark_value = '{0, 0};
+
+      for (int s = 0; s < SUBCH; s++)
+        for (int r = 0; r < RANKS; r++) begin
+          int device;
+          device = (2 + 3 * (2 * s + r)) % 10;
+          fault_rank(s, FAULT_STUCK, 100, device, 4'(9 + r), r);
+          mark_value[s] |= (1 | (device << 4)) << (8 * r);
+          apb_set(mark_register(s), mark_value[s]);
         end
-      join_none
-    ras_source = SOURCE_SCRUB;
-    race_on = 1'b1;
-    scrub_on(1);
-    foreach (lines[i]) begin
-      axi_burst write;
-      wait_scrub_read(lines[i], 0, 40000, seen);
-      if (!seen) break;
-      repeat (delays[i]) @(negedge clk);
-      write = line_burst(1'b1, 6, lines[i], 0);
-      agents[0].queue_burst(write);
-      port_data.push_back(write.line_data[0]);
-    end
-    stop_background(50000);
-    scrub_off();
-    wait_quiescent(20000);
-    race_on = 1'b0;
-    outcomes = '{default: 0};
-    foreach (port_data[i]) begin
-      int outcome;
-      wait_stored(lines[i], port_data[i], 2000);
-      outcome = race_outcome(24 + 10 * i, original[i], port_data[i], "scrub drop");
-      if (outcome >= 0) outcomes[outcome]++;
-      read_one(0, lines[i], burst);
-      if (burst.return_data != port_data[i]) begin
+      traffic_on();
+      repeat (3000) @(negedge clk);
+      stop_background(50000);
+      ras_check("failed devices marked by register");
+      if (ras_outcomes[RAS_EC] < 50 || ras_outcomes[RAS_CE] != 0 || ras_outcomes[RAS_UE] != 0) begin
         errors++;
-        $display("ERROR line %h does not hold the port write after the scrub", lines[i]);
+        $display("ERROR expected only erasure-corrected events, and at least 50 of them");
       end
-    end
-    $display("%0d of %0d lines raced with a port write under read traffic: %0d written back first, %0d dropped before the return, %0d after it",
-             port_data.size(), lines.size(), outcomes[0], outcomes[1], outcomes[2]);
-    if (port_data.size() != lines.size()) errors++;
-    if (outcomes[2] == 0) begin
-      errors++;
-      $display("ERROR no write-back was dropped after its scrub read returned");
-    end
-  endtask
 
-  // reset while the scrub has a line out, then an access in the first cycle after reset
-  task automatic run_ecc_scrub_reset();
-    longint lines[$];
-    axi_burst first_read;
-    int value;
-    bit error;
-    bit seen;
-    ras_start();
-    for (int i = 0; i < 8; i++) lines.push_back(scrub_line(0, 40 + i));
-    foreach (lines[i]) begin
-      bit [511:0] data;
-      write_line(i % 4, 1, lines[i], data);
-    end
-    wait_quiescent(20000);
-    repeat (100) @(negedge clk);
-    foreach (lines[i]) store_error(lines[i], i, -1);
-    ras_source = SOURCE_SCRUB;
-    scrub_on(1);
-    wait_scrub_read(lines[3], 0, 20000, seen);
-    repeat (3) @(negedge clk);
-    $display("reset at cycle %0d with the scrub at line %h", cycle, lines[3]);
+      // a mark on a good device decodes clean, device 12 is not in force, and no mark corrects again
+      for (int step = 0; step < 3; step++) begin
+        longint earlier[4];
+        earlier = ras_outcomes;
+        clear_faults();
+        for (int s = 0; s < SUBCH; s++) begin
+          if (step > 0) fault_rank(s, FAULT_RANDOM, 100, 6, 4'h0, 0);
+          case (step)
+            0: apb_set(mark_register(s), REDUCED ? 'h0071 : 'h7171);
+            1: apb_set(mark_register(s), 'h00c1);
+            default: apb_set(mark_register(s), 0);
+          endcase
+        end
+        traffic_on();
+        repeat (1500) @(negedge clk);
+        stop_background(50000);
+        ras_check($sformatf("mark step %0d", step));
+        if (step == 0 && (ras_outcomes[RAS_CE] != earlier[RAS_CE] || ras_outcomes[RAS_EC] != earlier[RAS_EC] ||
+                          ras_outcomes[RAS_UE] != earlier[RAS_UE])) begin
+          errors++;
+          $display("ERROR events with good devices marked");
+        end
+        if (step > 0 && (ras_outcomes[RAS_CE] == earlier[RAS_CE] || ras_outcomes[RAS_EC] != earlier[RAS_EC])) begin
+          errors++;
+          $display("ERROR with no mark in force the failed device is not corrected as type 1");
+        end
+      end
+    endtask
 
-    foreach (agents[p]) begin
-      agents[p].reset_port();
-      agents[p].ports_open = 1'b0;
-    end
-    lh_mem_reset();
-    rst_n = 1'b0;
-    repeat (16) @(negedge clk);
-    rst_n = 1'b1;
+    // marks set and cleared while reads return
+    task automatic run_ecc_mark_traffic();
+      ras_start();
+      pick_lines(128, 420);
+      fill_lines(ecc_lines);
+      for (int s = 0; s < SUBCH; s++) fault_rank(s, FAULT_STUCK, 100, 4, 4'ha, 0);
+      traffic_on();
+      for (int i = 0; i < 40; i++) begin
+        repeat (50 + $urandom % 50) @(negedge clk);
+        // device 4 or a mark not in force, so that no read of a line can be uncorrectable
+        case (i % 3)
+          0: apb_set(mark_register($urandom % SUBCH), 'h41);
+          1: apb_set(mark_register($urandom % SUBCH), 'h01 | ((10 + $urandom % 6) << 4));
+          default: apb_set(mark_register($urandom % SUBCH), 0);
+        endcase
+      end
+      stop_background(50000);
+      ras_check("marks written under traffic");
+    endtask
 
-    // apb setup phase and an AR in the first cycle after reset
-    s_apb_psel = 1'b1;
-    s_apb_penable = 1'b0;
-    s_apb_pwrite = 1'b0;
-    s_apb_paddr = `LH_REG_SCRUB_CTRL;
-    s_apb_pstrb = 4'h0;
-    first_read = line_burst(1'b0, 1, lines[0], 0);
-    agents[0].queue_burst(first_read);
-    @(negedge clk);
-    s_apb_penable = 1'b1;
-    @(posedge clk);
-    value = s_apb_prdata;
-    error = s_apb_pslverr;
-    @(negedge clk);
-    s_apb_psel = 1'b0;
-    s_apb_penable = 1'b0;
-    if (value != 0 || error) begin
-      errors++;
-      $display("ERROR first access after reset: SCRUB_CTRL %08h PSLVERR %0d", value, error);
-    end
-    tb_lh_top_configure(1, 1, 1248, 624, 0);
-    apb_run_queue();
-    while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
-    tb_lh_top_enable();
-    apb_run_queue();
-    foreach (agents[p]) agents[p].ports_open = 1'b1;
-    wait_done(first_read, 10000, "read queued in the first cycle after reset");
-    ras_check("after reset");
+    // corrected bursts of one device reach the threshold and mark it
+    task automatic run_ecc_mark_auto();
+      longint probe_lines[$];
+      axi_burst burst;
+      int sub;
+      int rank;
+      int threshold;
+      threshold = 6;
+      ras_start();
+      pick_lines(128, 440);
+      fill_lines(ecc_lines);
+      sub = SUBCH - 1;
+      rank = RANKS - 1;
+      foreach (ecc_lines[i]) begin
+        int s;
+        int r;
+        int bg;
+        int bank;
+        int row;
+        int col;
+        location_of(ecc_lines[i], s, r, bg, bank, row, col);
+        if (s == sub && r == rank) probe_lines.push_back(ecc_lines[i]);
+      end
+      apb_set(`LH_REG_MARK_CFG, threshold);
 
-    // the scrub stays off after reset, then starts again at line 0
-    repeat (2000) @(negedge clk);
-    for (int s = 0; s < SUBCH; s++)
-      if (dram_commands(scrub_line(s, 0), 1'b0) != 0) begin
+      // below the threshold, and a rewrite of MARK_CFG clears the counts
+      for (int round = 0; round < 2; round++) begin
+        for (int i = 0; i < threshold - 1; i++) begin
+          one_shot(probe_lines[i], i % 8, 2, 8'h21);
+          read_one(i % 4, probe_lines[i], burst);
+        end
+        ras_check($sformatf("round %0d below the threshold", round));
+        if (lh_ras_mark(sub, rank) >= 0) begin
+          errors++;
+          $display("ERROR device marked below the threshold");
+        end
+        apb_set(`LH_REG_MARK_CFG, threshold);
+      end
+
+      // a device returning random values reaches the threshold
+      fault_rank(sub, FAULT_RANDOM, 100, 7, 4'h0, rank);
+      for (int i = 0; i < threshold + 4; i++) begin
+        read_one(i % 4, probe_lines[i % probe_lines.size()], burst);
+        repeat (4) @(negedge clk);
+      end
+      ras_check("random device past the threshold");
+      if (lh_ras_mark(sub, rank) != 7) begin
         errors++;
-        $display("ERROR subchannel %0d: scrub reads after reset without SCRUB_CTRL.ENABLE", s);
+        $display("ERROR device 7 not marked in the model after %0d corrected bursts", threshold);
       end
-    scrub_on(1);
-    for (int s = 0; s < SUBCH; s++) wait_scrub_read(scrub_line(s, 1), 0, 5000, seen);
-    scrub_off();
-    for (int s = 0; s < SUBCH; s++)
-      if (dram_commands(scrub_line(s, 0), 1'b0) != 1) begin
+
+      // a mark that is not in force is replaced, also with LOCK set
+      clear_faults();
+      apb_set(mark_register(0), 'hd1);
+      apb_set(`LH_REG_LOCK, 1);
+      apb_expect_error(mark_register(0), 0, 1'b1, "MARK write under LOCK");
+      apb_expect_error(`LH_REG_MARK_CFG, 1, 1'b1, "MARK_CFG write under LOCK");
+      fault_rank(0, FAULT_STUCK, 100, 1, 4'h7, 0);
+      probe_lines.delete();
+      foreach (ecc_lines[i]) begin
+        int s;
+        int r;
+        int bg;
+        int bank;
+        int row;
+        int col;
+        location_of(ecc_lines[i], s, r, bg, bank, row, col);
+        if (s == 0 && r == 0 && probe_lines.size() < threshold + 4) probe_lines.push_back(ecc_lines[i]);
+      end
+      foreach (probe_lines[i]) begin
+        read_one(i % 4, probe_lines[i], burst);
+        repeat (4) @(negedge clk);
+      end
+      ras_check("mark not in force replaced under LOCK");
+      if (lh_ras_mark(0, 0) != 1) begin
         errors++;
-        $display("ERROR subchannel %0d: the scrub did not restart at line 0", s);
+        $display("ERROR device 1 not marked in the model");
       end
-    ras_check("scrub after reset");
-  endtask
+    endtask
+
+    // an erasure plus one more wrong symbol is uncorrectable and returned uncorrected
+    task automatic run_ecc_erasure_plus();
+      axi_burst burst;
+      int runs;
+      ras_start();
+      pick_lines(256, 460);
+      fill_lines(ecc_lines);
+      runs = 0;
+      for (int s = 0; s < SUBCH; s++)
+        for (int r = 0; r < RANKS; r++)
+          for (int marked = 0; marked < 10; marked++) begin
+            longint targets[$];
+            foreach (ecc_lines[i]) begin
+              int ts;
+              int tr;
+              int bg;
+              int bank;
+              int row;
+              int col;
+              location_of(ecc_lines[i], ts, tr, bg, bank, row, col);
+              if (ts == s && tr == r) targets.push_back(ecc_lines[i]);
+            end
+            clear_faults();
+            if (marked % 2 == 0) fault_rank(s, FAULT_STUCK, 100, marked, 4'(marked), r);
+            apb_set(mark_register(s), (1 | (marked << 4)) << (8 * r));
+            for (int j = 0; j < 3; j++) begin
+              longint line;
+              int other;
+              int codeword;
+              bit [7:0] mask;
+              line = targets[(marked * 3 + j) % targets.size()];
+              other = (marked + 1 + 3 * j + $urandom % 2) % 10;
+              if (other == marked) other = (other + 1) % 10;
+              codeword = $urandom % 8;
+              mask = 8'(1 + $urandom % 255);
+              one_shot(line, codeword, other, mask);
+              read_one(runs % 4, line, burst);
+              runs++;
+              if (!ras_line_outcome.exists(line) || ras_line_outcome[line] != RAS_UE) begin
+                errors++;
+                $display("ERROR mark %0d and device %0d codeword %0d: the model does not decode uncorrectable",
+                         marked, other, codeword);
+              end else if (burst.return_okay || burst.return_data != ras_line_data[line]) begin
+                errors++;
+                $display("ERROR mark %0d and device %0d codeword %0d mask %02h on line %h: %s", marked, other,
+                         codeword, mask, line, burst.return_okay ? "returned OKAY" :
+                         "data is not the uncorrected data symbols");
+              end
+              read_one((runs + 1) % 4, line, burst);
+              if (!burst.return_okay) begin
+                errors++;
+                $display("ERROR line %h after the one-shot error: not OKAY", line);
+              end
+            end
+
+            // a partial write whose merge read has an erasure and one more error is dropped
+            if (marked == 5) begin
+              longint line;
+              axi_burst partial;
+              line = targets[0];
+              ras_source = SOURCE_MERGE;
+              one_shot(line, 3, (marked + 2) % 10, 8'h44);
+              partial = make_burst(1'b1, 3, line * 64 + 8, 1, 3, `LH_BURST_INCR, 0);
+              agents[1].queue_burst(partial);
+              wait_done(partial, 5000, "partial write over an erasure and one more error");
+              repeat (20) @(negedge clk);
+              ras_source = SOURCE_DEMAND;
+              read_one(2, line, burst);
+            end
+          end
+      clear_faults();
+      for (int s = 0; s < SUBCH; s++) apb_set(mark_register(s), 0);
+      ras_check("erasure plus one more error");
+      $display("%0d reads with an erasure and one more error", runs);
+    endtask
+
+    // counters, interrupt bits, W1C, mask and clears in the cycle of an event
+    task automatic run_ecc_counters();
+      axi_burst burst;
+      int status;
+      int sub;
+      ras_start();
+      pick_lines(64, 480);
+      fill_lines(ecc_lines);
+      sub = SUBCH - 1;
+
+      // one of each outcome, then the log overflows on the third event
+      one_shot(ecc_lines[0], 1, 3, 8'h10);
+      read_one(0, ecc_lines[0], burst);
+      ras_check("one corrected event");
+      one_shot(ecc_lines[1], 2, 4, 8'h01);
+      one_shot(ecc_lines[1], 5, 8, 8'h80);
+      read_one(1, ecc_lines[1], burst);
+      ras_check("one uncorrectable event");
+      mark_line(ecc_lines[2], 9);
+      one_shot(ecc_lines[2], 5, 9, 8'h0f);
+      read_one(2, ecc_lines[2], burst);
+      for (int s = 0; s < SUBCH; s++) apb_set(mark_register(s), 0);
+      ras_check("one erasure-corrected event");
+
+      // W1C one bit at a time, then the mask
+      foreach (ras_irq_bits[i]) begin
+        apb_set(`LH_REG_IRQ_STATUS, 1 << ras_irq_bits[i]);
+        ras_check($sformatf("IRQ_STATUS bit %0d cleared", ras_irq_bits[i]));
+      end
+      one_shot(ecc_lines[3], 0, 0, 8'h01);
+      read_one(3, ecc_lines[3], burst);
+      apb_set(`LH_REG_IRQ_MASK, -1);
+      repeat (2) @(negedge clk);
+      if (irq) begin
+        errors++;
+        $display("ERROR irq high with every bit masked");
+      end
+      apb_set(`LH_REG_IRQ_MASK, ~1);
+      repeat (2) @(negedge clk);
+      if (!irq) begin
+        errors++;
+        $display("ERROR irq low with ECC_CE set and unmasked");
+      end
+      apb_set(`LH_REG_IRQ_MASK, 0);
+
+      // counters cleared by a write of any value
+      apb_set(`LH_REG_ECC_CE0, 0);
+      apb_set(`LH_REG_ECC_UE0, 'h1234);
+      apb_set(`LH_REG_ECC_EC0, -1);
+      apb_set(`LH_REG_LOG_STATUS, 1);
+      ras_check("counters and log cleared");
+
+      // clears racing corrected events on a failed device
+      fault_rank(sub, FAULT_STUCK, 100, 5, 4'hc, 0);
+      traffic_on();
+      for (int i = 0; i < 60; i++) begin
+        repeat ($urandom % 20) @(negedge clk);
+        case (i % 4)
+          0: apb_set(sub == 0 ? `LH_REG_ECC_CE0 : `LH_REG_ECC_CE1, 0);
+          1: apb_set(`LH_REG_IRQ_STATUS, 1);
+          2: apb_set(`LH_REG_LOG_STATUS, 1);
+          default: apb_read(`LH_REG_IRQ_STATUS, status);
+        endcase
+      end
+      stop_background(50000);
+      clear_faults();
+      ras_check("clears under corrected events");
+    endtask
+
+    // first and latest records against the faults that the device model injected
+    task automatic run_ecc_log();
+      axi_burst burst;
+      longint lines[6];
+      longint injected;
+      int device;
+      int top_bg;
+      ras_start();
+      top_bg = BGS - 1;
+      lines[0] = line_of(0, 0, 1, 2, 16'h0123, 5);
+      lines[1] = line_of(SUBCH - 1, RANKS - 1, top_bg, 3, 16'hfedc, 127);
+      lines[2] = line_of(0, RANKS - 1, top_bg, 1, 16'h8001, 64);
+      lines[3] = line_of(SUBCH - 1, 0, 0, 0, 16'h7ffe, 0);
+      lines[4] = line_of(0, 0, top_bg, 3, 16'h0f0f, 99);
+      lines[5] = line_of(SUBCH - 1, RANKS - 1, 1, 2, 16'h4242, 33);
+      begin
+        longint fill[$];
+        foreach (lines[i]) fill.push_back(lines[i]);
+        fill_lines(fill);
+      end
+      apb_set(`LH_REG_LOG_STATUS, 1);
+      ras_check("log empty");
+
+      // first event in both records
+      one_shot(lines[0], 4, 3, 8'h5a);
+      read_one(0, lines[0], burst);
+      last_injection(0, injected, device);
+      if (injected != lines[0] || device != 3) begin
+        errors++;
+        $display("ERROR device model injection at line %h device %0d, armed at %h device 3", injected, device,
+                 lines[0]);
+      end
+      check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, injected, device, "first event");
+      check_log_record(1'b0, RAS_CE, SOURCE_DEMAND, injected, device, "first event");
+      ras_check("first event");
+
+      // uncorrectable with no mark
+      one_shot(lines[1], 0, 1, 8'h01);
+      one_shot(lines[1], 7, 6, 8'h02);
+      read_one(1, lines[1], burst);
+      check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[0], 3, "second event");
+      check_log_record(1'b0, RAS_UE, SOURCE_DEMAND, lines[1], DEVICE_NONE, "second event");
+      ras_check("second event");
+
+      // erasure-corrected, the third event overflows
+      apb_set(mark_register(0), (1 | (8 << 4)) << (8 * (RANKS - 1)));
+      one_shot(lines[2], 6, 8, 8'hff);
+      read_one(2, lines[2], burst);
+      last_injection(0, injected, device);
+      check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[0], 3, "third event");
+      check_log_record(1'b0, RAS_EC, SOURCE_DEMAND, injected, device, "third event");
+      ras_check("third event");
+
+      // uncorrectable with the mark in force names the marked device
+      one_shot(lines[2], 2, 0, 8'h11);
+      read_one(3, lines[2], burst);
+      check_log_record(1'b0, RAS_UE, SOURCE_DEMAND, lines[2], 8, "erasure and one more error");
+      apb_set(mark_register(0), 0);
+
+      // merge read of a partial write
+      ras_source = SOURCE_MERGE;
+      one_shot(lines[3], 3, 9, 8'h30);
+      begin
+        axi_burst partial;
+        partial = make_burst(1'b1, 3, lines[3] * 64 + 16, 1, 4, `LH_BURST_INCR, 0);
+        agents[0].queue_burst(partial);
+        wait_done(partial, 5000, "partial write");
+      end
+      repeat (20) @(negedge clk);
+      ras_source = SOURCE_DEMAND;
+      check_log_record(1'b0, RAS_CE, SOURCE_MERGE, lines[3], 9, "merge read");
+      ras_check("merge read event");
+
+      // events of both subchannels, then a clear
+      one_shot(lines[4], 1, 2, 8'h08);
+      one_shot(lines[5], 1, 7, 8'h80);
+      agents[0].queue_burst(line_burst(1'b0, 5, lines[4], 0));
+      agents[1].queue_burst(line_burst(1'b0, 5, lines[5], 0));
+      wait_idle(5000);
+      ras_check("two events");
+      apb_set(`LH_REG_LOG_STATUS, 1);
+      ras_check("log cleared");
+      one_shot(lines[5], 5, 4, 8'h44);
+      read_one(0, lines[5], burst);
+      check_log_record(1'b1, RAS_CE, SOURCE_DEMAND, lines[5], 4, "first event after the clear");
+      check_log_record(1'b0, RAS_CE, SOURCE_DEMAND, lines[5], 4, "first event after the clear");
+      ras_check("first event after the clear");
+    endtask
+
+    // a corrected line is written back and an uncorrectable one is only logged
+    task automatic run_ecc_scrub_repair();
+      longint lines[$];
+      bit [511:0] data[$];
+      axi_burst burst;
+      bit seen;
+      ras_start();
+      for (int s = 0; s < SUBCH; s++)
+        for (int i = 0; i < 16; i++) lines.push_back(scrub_line(s, i));
+      foreach (lines[i]) begin
+        bit [511:0] value;
+        write_line(i % 4, 1, lines[i], value);
+        data.push_back(value);
+      end
+      wait_quiescent(20000);
+      foreach (lines[i]) wait_stored(lines[i], data[i], 5000);
+      for (int s = 0; s < SUBCH; s++) begin
+        store_error(lines[16*s+5], 3 + s, -1);
+        store_error(lines[16*s+9], 1, 6);
+      end
+      ras_source = SOURCE_SCRUB;
+      scrub_on(1);
+      wait_scrub_read(lines[16*(SUBCH-1)+12], 0, 20000, seen);
+      scrub_off();
+      ras_source = SOURCE_DEMAND;
+      ras_check("scrub pass over stored errors");
+
+      for (int s = 0; s < SUBCH; s++) begin
+        burst_t stored;
+        bit [639:0] coded;
+        lh_ecc_encode(data[16*s+5], coded);
+        void'(dram_peek(lines[16*s+5], stored));
+        if (stored != coded || dram_commands(lines[16*s+5], 1'b1) != 2) begin
+          errors++;
+          $display("ERROR subchannel %0d: corrected line %h not written back (%0d WR)", s, lines[16*s+5],
+                   dram_commands(lines[16*s+5], 1'b1));
+        end
+        if (dram_commands(lines[16*s+9], 1'b1) != 1) begin
+          errors++;
+          $display("ERROR subchannel %0d: uncorrectable line %h written by the scrub", s, lines[16*s+9]);
+        end
+      end
+      if (SUBCH == 1) begin
+        check_log_record(1'b1, RAS_CE, SOURCE_SCRUB, lines[5], 3, "scrub");
+        check_log_record(1'b0, RAS_UE, SOURCE_SCRUB, lines[9], DEVICE_NONE, "scrub");
+      end
+
+      // the repaired line reads clean, the uncorrectable one still fails
+      begin
+        longint events;
+        events = lh_ras_events();
+        read_one(0, lines[5], burst);
+        if (lh_ras_events() != events) begin
+          errors++;
+          $display("ERROR repaired line %h is not clean", lines[5]);
+        end
+        read_one(1, lines[9], burst);
+        if (burst.return_okay) begin
+          errors++;
+          $display("ERROR uncorrectable line %h read OKAY after the scrub", lines[9]);
+        end
+      end
+      ras_check("reads after the scrub");
+    endtask
+
+    // a port write between the scrub read of a line and its write-back wins
+    task automatic run_ecc_scrub_race();
+      longint lines[$];
+      bit [511:0] port_data[$];
+      bit [511:0] original[$];
+      axi_burst burst;
+      int delays[6] = '{0, 1, 2, 4, 6, 10};
+      int outcomes[3];
+      bit seen;
+      ras_start();
+      race_clear();
+      for (int i = 0; i < 6; i++) lines.push_back(scrub_line(0, 20 + 12 * i));
+      foreach (lines[i]) begin
+        bit [511:0] value;
+        write_line(i % 4, 1, lines[i], value);
+        original.push_back(value);
+      end
+      wait_quiescent(20000);
+      repeat (100) @(negedge clk);
+      foreach (lines[i]) store_error(lines[i], 2 + i, -1);
+      ras_source = SOURCE_SCRUB;
+      race_on = 1'b1;
+      scrub_on(1);
+      foreach (lines[i]) begin
+        axi_burst write;
+        wait_scrub_read(lines[i], 0, 20000, seen);
+        if (!seen) break;
+        repeat (delays[i]) @(negedge clk);
+        write = line_burst(1'b1, 6, lines[i], 0);
+        agents[i % 4].queue_burst(write);
+        port_data.push_back(write.line_data[0]);
+      end
+      wait_idle(20000);
+      scrub_off();
+      wait_quiescent(20000);
+      race_on = 1'b0;
+      outcomes = '{default: 0};
+      foreach (port_data[i]) begin
+        int outcome;
+        wait_stored(lines[i], port_data[i], 2000);
+        outcome = race_outcome(20 + 12 * i, original[i], port_data[i], "scrub race");
+        if (outcome >= 0) outcomes[outcome]++;
+        read_one(i % 4, lines[i], burst);
+        if (burst.return_data != port_data[i]) begin
+          errors++;
+          $display("ERROR line %h does not hold the port write after the scrub", lines[i]);
+        end
+      end
+      $display("%0d of %0d lines raced with a port write: %0d written back first, %0d dropped before the return, %0d after it",
+               port_data.size(), lines.size(), outcomes[0], outcomes[1], outcomes[2]);
+      if (port_data.size() != lines.size()) errors++;
+    endtask
+
+    // background reads keep the scheduler in read mode, so a port write waits in the write queue
+    // while the scrub read returns and the write-back must be dropped at its insertion
+    task automatic run_ecc_scrub_drop();
+      longint lines[$];
+      longint busy[$];
+      bit [511:0] port_data[$];
+      bit [511:0] original[$];
+      axi_burst burst;
+      int delays[8] = '{0, 1, 2, 3, 4, 6, 8, 10};
+      int outcomes[3];
+      bit seen;
+      ras_start();
+      race_clear();
+      for (int i = 0; i < 8; i++) lines.push_back(scrub_line(0, 24 + 10 * i));
+      for (int i = 0; i < 64; i++) busy.push_back(line_of(0, 0, 1, i % 4, 600 + (i / 4) % 8, (i * 7) % 128));
+      fill_lines(busy);
+      foreach (lines[i]) begin
+        bit [511:0] value;
+        write_line(i % 4, 1, lines[i], value);
+        original.push_back(value);
+      end
+      wait_quiescent(20000);
+      repeat (100) @(negedge clk);
+      foreach (lines[i]) store_error(lines[i], i, -1);
+
+      background_on = 1'b1;
+      for (int p = 1; p < 4; p++)
+        fork
+          automatic int port = p;
+          while (background_on) begin
+            while (agents[port].read_queue.size() < 8)
+              agents[port].queue_burst(line_burst(1'b0, port + 4, busy[$urandom % busy.size()], 0));
+            @(negedge clk);
+          end
+        join_none
+      ras_source = SOURCE_SCRUB;
+      race_on = 1'b1;
+      scrub_on(1);
+      foreach (lines[i]) begin
+        axi_burst write;
+        wait_scrub_read(lines[i], 0, 40000, seen);
+        if (!seen) break;
+        repeat (delays[i]) @(negedge clk);
+        write = line_burst(1'b1, 6, lines[i], 0);
+        agents[0].queue_burst(write);
+        port_data.push_back(write.line_data[0]);
+      end
+      stop_background(50000);
+      scrub_off();
+      wait_quiescent(20000);
+      race_on = 1'b0;
+      outcomes = '{default: 0};
+      foreach (port_data[i]) begin
+        int outcome;
+        wait_stored(lines[i], port_data[i], 2000);
+        outcome = race_outcome(24 + 10 * i, original[i], port_data[i], "scrub drop");
+        if (outcome >= 0) outcomes[outcome]++;
+        read_one(0, lines[i], burst);
+        if (burst.return_data != port_data[i]) begin
+          errors++;
+          $display("ERROR line %h does not hold the port write after the scrub", lines[i]);
+        end
+      end
+      $display("%0d of %0d lines raced with a port write under read traffic: %0d written back first, %0d dropped before the return, %0d after it",
+               port_data.size(), lines.size(), outcomes[0], outcomes[1], outcomes[2]);
+      if (port_data.size() != lines.size()) errors++;
+      if (outcomes[2] == 0) begin
+        errors++;
+        $display("ERROR no write-back was dropped after its scrub read returned");
+      end
+    endtask
+
+    // reset while the scrub has a line out, then an access in the first cycle after reset
+    task automatic run_ecc_scrub_reset();
+      longint lines[$];
+      axi_burst first_read;
+      int value;
+      bit error;
+      bit seen;
+      ras_start();
+      for (int i = 0; i < 8; i++) lines.push_back(scrub_line(0, 40 + i));
+      foreach (lines[i]) begin
+        bit [511:0] data;
+        write_line(i % 4, 1, lines[i], data);
+      end
+      wait_quiescent(20000);
+      repeat (100) @(negedge clk);
+      foreach (lines[i]) store_error(lines[i], i, -1);
+      ras_source = SOURCE_SCRUB;
+      scrub_on(1);
+      wait_scrub_read(lines[3], 0, 20000, seen);
+      repeat (3) @(negedge clk);
+      $display("reset at cycle %0d with the scrub at line %h", cycle, lines[3]);
+
+      foreach (agents[p]) begin
+        agents[p].reset_port();
+        agents[p].ports_open = 1'b0;
+      end
+      lh_mem_reset();
+      rst_n = 1'b0;
+      repeat (16) @(negedge clk);
+      rst_n = 1'b1;
+
+      // apb setup phase and an AR in the first cycle after reset
+      s_apb_psel = 1'b1;
+      s_apb_penable = 1'b0;
+      s_apb_pwrite = 1'b0;
+      s_apb_paddr = `LH_REG_SCRUB_CTRL;
+      s_apb_pstrb = 4'h0;
+      first_read = line_burst(1'b0, 1, lines[0], 0);
+      agents[0].queue_burst(first_read);
+      @(negedge clk);
+      s_apb_penable = 1'b1;
+      @(posedge clk);
+      value = s_apb_prdata;
+      error = s_apb_pslverr;
+      @(negedge clk);
+      s_apb_psel = 1'b0;
+      s_apb_penable = 1'b0;
+      if (value != 0 || error) begin
+        errors++;
+        $display("ERROR first access after reset: SCRUB_CTRL %08h PSLVERR %0d", value, error);
+      end
+      tb_lh_top_configure(1, 1, 1248, 624, 0);
+      apb_run_queue();
+      while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
+      tb_lh_top_enable();
+      apb_run_queue();
+      foreach (agents[p]) agents[p].ports_open = 1'b1;
+      wait_done(first_read, 10000, "read queued in the first cycle after reset");
+      ras_check("after reset");
+
+      // the scrub stays off after reset, then starts again at line 0
+      repeat (2000) @(negedge clk);
+      for (int s = 0; s < SUBCH; s++)
+        if (dram_commands(scrub_line(s, 0), 1'b0) != 0) begin
+          errors++;
+          $display("ERROR subchannel %0d: scrub reads after reset without SCRUB_CTRL.ENABLE", s);
+        end
+      scrub_on(1);
+      for (int s = 0; s < SUBCH; s++) wait_scrub_read(scrub_line(s, 1), 0, 5000, seen);
+      scrub_off();
+      for (int s = 0; s < SUBCH; s++)
+        if (dram_commands(scrub_line(s, 0), 1'b0) != 1) begin
+          errors++;
+          $display("ERROR subchannel %0d: the scrub did not restart at line 0", s);
+        end
+      ras_check("scrub after reset");
+    endtask
+
+  endclass

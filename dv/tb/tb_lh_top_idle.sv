@@ -32,84 +32,89 @@
     end
   end
 
-  task automatic run_pm_idle();
-    string group_name[4] = '{"queue", "scheduler", "tracker", "ECC"};
-    int off_before[4];
-    int off_after[4];
-    int status;
-    int entries;
-    longint reads_start;
-    longint window_start;
-    longint window_end;
+  // idle period mode
+  class idle_modes;
 
-    apb_set(IdleRegPmSrIdle, IdleSrIdle);
-    apb_set(IdleRegPmCtrl, 3);
+    task automatic run_pm_idle();
+      string group_name[4] = '{"queue", "scheduler", "tracker", "ECC"};
+      int off_before[4];
+      int off_after[4];
+      int status;
+      int entries;
+      longint reads_start;
+      longint window_start;
+      longint window_end;
 
-    // traffic, then the idle period from the cycle in which every port and queue is empty
-    run_random(32);
-    wait_quiescent(20000);
-    reads_start = cycle;
-    for (int g = 0; g < 4; g++) apb_read(IdleRegOffFirst + 4 * g, off_before[g]);
-    window_start = cycle;
-    foreach (idle_gated[s, g]) idle_gated[s][g] = 0;
-    foreach (idle_tracker_ram[s]) idle_tracker_ram[s] = 0;
-    idle_probe_on = 1'b1;
-    repeat (IdlePeriod) @(negedge clk);
-    idle_probe_on = 1'b0;
-    for (int g = 0; g < 4; g++) apb_read(IdleRegOffFirst + 4 * g, off_after[g]);
-    window_end = cycle;
+      apb_set(IdleRegPmSrIdle, IdleSrIdle);
+      apb_set(IdleRegPmCtrl, 3);
 
-    for (int s = 0; s < SUBCH; s++) begin
+      // traffic, then the idle period from the cycle in which every port and queue is empty
+      run_random(32);
+      wait_quiescent(20000);
+      reads_start = cycle;
+      for (int g = 0; g < 4; g++) apb_read(IdleRegOffFirst + 4 * g, off_before[g]);
+      window_start = cycle;
+      foreach (idle_gated[s, g]) idle_gated[s][g] = 0;
+      foreach (idle_tracker_ram[s]) idle_tracker_ram[s] = 0;
+      idle_probe_on = 1'b1;
+      repeat (IdlePeriod) @(negedge clk);
+      idle_probe_on = 1'b0;
+      for (int g = 0; g < 4; g++) apb_read(IdleRegOffFirst + 4 * g, off_after[g]);
+      window_end = cycle;
+
+      for (int s = 0; s < SUBCH; s++) begin
+        for (int g = 0; g < 4; g++) begin
+          real percent;
+          percent = 100.0 * idle_gated[s][g] / IdlePeriod;
+          $display("%s subchannel %0d %s group gated on %0.2f%% of %0d idle cycles (target %0.1f%%)",
+                   test_name("pm_idle"), s, group_name[g], percent, IdlePeriod, IdleTarget);
+          if (percent < IdleTarget) begin
+            errors++;
+            $display("ERROR subchannel %0d %s group gated on %0.2f%%, below %0.1f%%", s, group_name[g],
+                     percent, IdleTarget);
+          end
+        end
+        $display("%s subchannel %0d tracker RAM accesses in the idle period: %0d", test_name("pm_idle"), s,
+                 idle_tracker_ram[s]);
+        if (idle_tracker_ram[s] != 0) begin
+          errors++;
+          $display("ERROR subchannel %0d tracker RAM accessed %0d times while idle", s, idle_tracker_ram[s]);
+        end
+      end
+
+      // the PM_OFF_ counters must agree with the probes, within the cycles of the APB reads
       for (int g = 0; g < 4; g++) begin
-        real percent;
-        percent = 100.0 * idle_gated[s][g] / IdlePeriod;
-        $display("%s subchannel %0d %s group gated on %0.2f%% of %0d idle cycles (target %0.1f%%)",
-                 test_name("pm_idle"), s, group_name[g], percent, IdlePeriod, IdleTarget);
-        if (percent < IdleTarget) begin
+        longint probe_sum;
+        longint counted;
+        longint slack;
+        probe_sum = 0;
+        for (int s = 0; s < SUBCH; s++) probe_sum += idle_gated[s][g];
+        counted = longint'(unsigned'(off_after[g] - off_before[g]));
+        slack = SUBCH * (window_end - reads_start - IdlePeriod);
+        $display("%s PM_OFF_ counter of the %s group: %0d, probes %0d", test_name("pm_idle"),
+                 group_name[g], counted, probe_sum);
+        if (counted < probe_sum || counted > probe_sum + slack) begin
           errors++;
-          $display("ERROR subchannel %0d %s group gated on %0.2f%%, below %0.1f%%", s, group_name[g],
-                   percent, IdleTarget);
+          $display("ERROR PM_OFF_ counter of the %s group %0d outside %0d to %0d", group_name[g], counted,
+                   probe_sum, probe_sum + slack);
         end
       end
-      $display("%s subchannel %0d tracker RAM accesses in the idle period: %0d", test_name("pm_idle"), s,
-               idle_tracker_ram[s]);
-      if (idle_tracker_ram[s] != 0) begin
-        errors++;
-        $display("ERROR subchannel %0d tracker RAM accessed %0d times while idle", s, idle_tracker_ram[s]);
-      end
-    end
 
-    // the PM_OFF_ counters must agree with the probes, within the cycles of the APB reads
-    for (int g = 0; g < 4; g++) begin
-      longint probe_sum;
-      longint counted;
-      longint slack;
-      probe_sum = 0;
-      for (int s = 0; s < SUBCH; s++) probe_sum += idle_gated[s][g];
-      counted = longint'(unsigned'(off_after[g] - off_before[g]));
-      slack = SUBCH * (window_end - reads_start - IdlePeriod);
-      $display("%s PM_OFF_ counter of the %s group: %0d, probes %0d", test_name("pm_idle"),
-               group_name[g], counted, probe_sum);
-      if (counted < probe_sum || counted > probe_sum + slack) begin
-        errors++;
-        $display("ERROR PM_OFF_ counter of the %s group %0d outside %0d to %0d", group_name[g], counted,
-                 probe_sum, probe_sum + slack);
-      end
-    end
-
-    // every rank asleep in self-refresh at the end
-    apb_read(IdleRegPmStatus, status);
-    apb_read(IdleRegSrEntries, entries);
-    $display("%s PM_STATUS %h, %0d SRE commands", test_name("pm_idle"), status, entries);
-    for (int s = 0; s < SUBCH; s++) begin
-      for (int r = 0; r < (REDUCED ? 1 : 2); r++) begin
-        if (((status >> (4 * s + 2 * r)) & 3) != 2) begin
-          errors++;
-          $display("ERROR subchannel %0d rank %0d not in self-refresh after the idle period", s, r);
+      // every rank asleep in self-refresh at the end
+      apb_read(IdleRegPmStatus, status);
+      apb_read(IdleRegSrEntries, entries);
+      $display("%s PM_STATUS %h, %0d SRE commands", test_name("pm_idle"), status, entries);
+      for (int s = 0; s < SUBCH; s++) begin
+        for (int r = 0; r < (REDUCED ? 1 : 2); r++) begin
+          if (((status >> (4 * s + 2 * r)) & 3) != 2) begin
+            errors++;
+            $display("ERROR subchannel %0d rank %0d not in self-refresh after the idle period", s, r);
+          end
         end
       end
-    end
 
-    // traffic wakes every rank again, and the scoreboard checks the data kept across self-refresh
-    run_random(8);
-  endtask
+      // traffic wakes every rank again, and the scoreboard checks the data kept across self-refresh
+      run_random(8);
+    endtask
+
+  endclass

@@ -213,132 +213,6 @@
     wait_idle(20000);
   endtask
 
-  // traffic into ranks in power-down, one rank at a time and then with random gaps
-  task automatic run_pm_pd_traffic();
-    longint lines[2][2][$];
-    longint fill[$];
-    for (int s = 0; s < SUBCH; s++)
-      for (int r = 0; r < PM_RANKS; r++) begin
-        pm_rank_lines(s, r, 48, 700 + 16 * r, lines[s][r]);
-        foreach (lines[s][r][i]) fill.push_back(lines[s][r][i]);
-      end
-    fill_lines(fill);
-    pm_enable(32, 16384, PM_PD_EN);
-    for (int round = 0; round < 8; round++) begin
-      int s;
-      int r;
-      s = round % SUBCH;
-      r = (round / SUBCH) % PM_RANKS;
-      pm_wait_state(s, r, PM_POWER_DOWN, 5000, "power-down entry");
-      pm_check_register(PM_REG_STATUS, "in power-down");
-      pm_traffic(lines[s][r], 12 + round, 40);
-    end
-    for (int round = 0; round < 30; round++) begin
-      for (int s = 0; s < SUBCH; s++)
-        for (int r = 0; r < PM_RANKS; r++)
-          if ($urandom % 2) agents[$urandom % 4].queue_burst(line_burst($urandom % 2, 6,
-                                                                       lines[s][r][$urandom % 48], 0));
-      repeat ($urandom % 120) @(negedge clk);
-    end
-    wait_idle(20000);
-    pm_check_all("power-down traffic");
-    apb_set(PM_REG_CTRL, 0);
-    repeat (50) @(negedge clk);
-    for (int s = 0; s < SUBCH; s++)
-      for (int r = 0; r < PM_RANKS; r++)
-        if (pm_state[s][r] != PM_ACTIVE) begin
-          errors++;
-          $display("ERROR subchannel %0d rank %0d still asleep with PD_EN cleared", s, r);
-        end
-    pm_report("pm_pd_traffic");
-    if (pm_pd_entries < 8) begin
-      errors++;
-      $display("ERROR %0d power-down entries, at least 8 expected", pm_pd_entries);
-    end
-  endtask
-
-  // traffic into a subchannel in self-refresh, from active and from power-down, then longer timers
-  task automatic run_pm_sr_traffic();
-    longint lines[2][2][$];
-    longint fill[$];
-    for (int s = 0; s < SUBCH; s++)
-      for (int r = 0; r < PM_RANKS; r++) begin
-        pm_rank_lines(s, r, 32, 900 + 16 * r, lines[s][r]);
-        foreach (lines[s][r][i]) fill.push_back(lines[s][r][i]);
-      end
-    fill_lines(fill);
-    for (int round = 0; round < 6; round++) begin
-      int s;
-      longint srx_before;
-      s = round % SUBCH;
-      if (round == 3) pm_timers(5, 5, 3, 6, 120, 300);
-      pm_enable(round % 2 == 0 ? 32 : 1000, 400, round % 2 == 0 ? PM_PD_EN | PM_SR_EN : PM_SR_EN);
-      pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
-      pm_check_register(PM_REG_STATUS, "in self-refresh");
-      srx_before = pm_srx_count[s];
-
-      // the other subchannel's traffic leaves this one asleep
-      if (SUBCH > 1) begin
-        pm_traffic(lines[1-s][0], 16, 30);
-        if (pm_srx_count[s] != srx_before) begin
-          errors++;
-          $display("ERROR subchannel %0d left self-refresh for traffic of the other subchannel", s);
-        end
-      end
-      pm_traffic(lines[s][round % PM_RANKS], 16 + round, 40);
-      if (pm_srx_count[s] == srx_before) begin
-        errors++;
-        $display("ERROR subchannel %0d served traffic with no SRX", s);
-      end
-      apb_set(PM_REG_CTRL, 0);
-      repeat (300) @(negedge clk);
-    end
-    pm_check_all("self-refresh traffic");
-    pm_report("pm_sr_traffic");
-  endtask
-
-  // refresh stops in self-refresh and its accounting restarts at the SRX
-  task automatic run_pm_refresh();
-    longint lines[$];
-    longint sets_before[2][2];
-    longint after_srx;
-    pm_rank_lines(0, 0, 32, 1100, lines);
-    fill_lines(lines);
-    pm_enable(32, 300, PM_PD_EN | PM_SR_EN);
-    for (int round = 0; round < 3; round++) begin
-      for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
-      // twenty intervals asleep
-      repeat (20 * 256) @(negedge clk);
-      if (pm_refresh_in_sleep != 0) begin
-        errors++;
-        $display("ERROR %0d refreshes issued to ranks in self-refresh", pm_refresh_in_sleep);
-      end
-      // traffic without idle gaps long enough for self-refresh, for twelve intervals
-      apb_set(PM_REG_CTRL, PM_PD_EN);
-      sets_before = refresh_sets;
-      after_srx = cycle;
-      for (int i = 0; i < 24; i++) begin
-        agents[i % 4].queue_burst(line_burst(i % 3 == 0, 5, lines[$urandom % lines.size()], 0));
-        repeat (128) @(negedge clk);
-      end
-      wait_idle(20000);
-      for (int s = 0; s < SUBCH; s++)
-        for (int r = 0; r < PM_RANKS; r++)
-          // the count starts a few cycles before the SRX, so one interval more is allowed
-          if (refresh_sets[s][r] - sets_before[s][r] < (cycle - after_srx) / 256 - 5) begin
-            errors++;
-            $display("ERROR subchannel %0d rank %0d: %0d refreshes in %0d cycles after the SRX", s, r,
-                     refresh_sets[s][r] - sets_before[s][r], cycle - after_srx);
-          end
-      apb_set(PM_REG_CTRL, PM_PD_EN | PM_SR_EN);
-    end
-    pm_report("pm_refresh");
-    if (pm_sr_entries < 3 * SUBCH * PM_RANKS) begin
-      errors++;
-      $display("ERROR %0d self-refresh entries, %0d expected", pm_sr_entries, 3 * SUBCH * PM_RANKS);
-    end
-  endtask
-
   // one read of a new row in every sub-bank of the build
   task automatic pm_touch_sub_banks(int pass);
     int n;
@@ -384,67 +258,6 @@
       $display("ERROR %s: expected %0d HEAVY windows, %0d to LIGHT, sampling %s and no fail-closed", what,
                heavy_windows, to_light, samples < 0 ? "on" : "off");
     end
-  endtask
-
-  // every sub-bank fresh HEAVY after the SRX, then OVERLAP and LIGHT through two windows
-  task automatic run_pm_tracker();
-    rh_configure(1, 2048, 512, 16384, 4);
-    // the REFS change made every sub-bank fresh HEAVY, so two boundaries and a touch retire them
-    wait_boundaries(2, 200000);
-    pm_touch_sub_banks(0);
-    pm_tracker_step("LIGHT before self-refresh", 1, 0, 0, 0);
-
-    // sleep right after a boundary, so the passes after the SRX fit in one window
-    wait_boundaries(1, 200000);
-    pm_enable(32, 200, PM_SR_EN);
-    for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
-    repeat (500) @(negedge clk);
-    apb_set(PM_REG_CTRL, 0);
-    for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_ACTIVE, 5000, "self-refresh exit");
-
-    pm_tracker_step("fresh HEAVY after the SRX", 2, 0, 0, -1);
-    wait_boundaries(1, 200000);
-    pm_tracker_step("OVERLAP after one boundary", 3, PM_SUB_BANKS, 0, -1);
-    wait_boundaries(1, 200000);
-    pm_tracker_step("LIGHT after two boundaries", 4, 0, PM_SUB_BANKS, 0);
-    pm_tracker_step("LIGHT again", 5, 0, 0, 0);
-    pm_report("pm_tracker");
-  endtask
-
-  // an attack before self-refresh, and again from the first cycle after the SRX
-  task automatic run_pm_attack();
-    int samples[2];
-    int oracle_violations;
-    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
-    many_sided(0, 4000, 8, 2);
-    start_attack(0);
-    wait_boundaries(1, 200000);
-    stop_attack(0, 20000);
-
-    pm_enable(32, 300, PM_PD_EN | PM_SR_EN);
-    for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
-    repeat (1000) @(negedge clk);
-    apb_read(REG_RH_MIT_SAMPLE, samples[0]);
-    start_attack(0);
-    wait_boundaries(3, 400000);
-    stop_attack(0, 20000);
-    apb_read(REG_RH_MIT_SAMPLE, samples[1]);
-    oracle_violations = dram0.oracle_violation_total();
-`ifndef LH_REDUCED
-    oracle_violations += dram1.oracle_violation_total();
-`endif
-    $display("PM %s: %0d sample mitigations after the SRX, oracle violations %0d, highest count %0d bound %0d",
-             test_name("pm_attack"), samples[1] - samples[0], oracle_violations, dram0.oracle_max_count(),
-             4 * rh_radius * (rh_threshold + 4));
-    if (oracle_violations != 0) begin
-      errors++;
-      $display("ERROR %0d victims reached the protected bound", oracle_violations);
-    end
-    if (samples[1] == samples[0] || pm_srx_count[0] == 0) begin
-      errors++;
-      $display("ERROR the attack after the SRX was not sampled (%0d SRX)", pm_srx_count[0]);
-    end
-    pm_report("pm_attack");
   endtask
 
   // reset, then an APB read and an AR in the first cycle after it
@@ -495,113 +308,305 @@
     end
   endtask
 
-  task automatic run_pm_reset();
-    longint lines[$];
-    int off_before;
-    int off_after;
-    pm_rank_lines(0, 0, 16, 1300, lines);
+  // power state modes
+  class pm_modes;
 
-    // idle with every group gated
-    fill_lines(lines);
-    apb_read(PM_REG_OFF_QUEUE, off_before);
-    repeat (2000) @(negedge clk);
-    apb_read(PM_REG_OFF_QUEUE, off_after);
-    if (off_after - off_before < 1500 * SUBCH) begin
-      errors++;
-      $display("ERROR queue group gated on %0d of 2000 idle cycles before the reset", (off_after - off_before) / SUBCH);
-    end
-    pm_reset_and_access("of an idle gated block", lines[0]);
-    pm_traffic(lines, 24, 50);
-
-    // in self-refresh
-    fill_lines(lines);
-    pm_enable(32, 300, PM_PD_EN | PM_SR_EN);
-    for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
-    repeat (100) @(negedge clk);
-    pm_reset_and_access("in self-refresh", lines[1]);
-    pm_traffic(lines, 24, 50);
-
-    // in power-down
-    fill_lines(lines);
-    pm_enable(32, 16384, PM_PD_EN);
-    pm_wait_state(0, 0, PM_POWER_DOWN, 5000, "power-down entry");
-    pm_reset_and_access("in power-down", lines[2]);
-    pm_traffic(lines, 24, 50);
-    pm_check_all("after the resets");
-    pm_report("pm_reset");
-  endtask
-
-  // reset values, counters against the monitor, clears and the lock
-  task automatic run_pm_counters();
-    longint lines[$];
-    int resets[10] = '{0, 256, 16384, 3, 3, 2, 4, 98, 256, 0};
-    int offsets[10] = '{PM_REG_CTRL, PM_REG_PD_IDLE, PM_REG_SR_IDLE, PM_REG_T_PD, PM_REG_T_XP, PM_REG_T_CPDED,
-                        PM_REG_T_CSL, PM_REG_T_XS, PM_REG_T_XS_DLL, PM_REG_STATUS};
-    int counters[8] = '{PM_REG_PD_ENTRIES, PM_REG_SR_ENTRIES, PM_REG_PD_CYCLES, PM_REG_SR_CYCLES, PM_REG_OFF_QUEUE,
-                        PM_REG_OFF_SCHED, PM_REG_OFF_TRACKER, PM_REG_OFF_ECC};
-    int value;
-    int off[4];
-    foreach (offsets[i]) apb_check(offsets[i], resets[i], "power register reset value");
-    pm_check_all("after bring-up");
-
-    pm_rank_lines(0, 0, 16, 1500, lines);
-    if (SUBCH > 1) pm_rank_lines(1, PM_RANKS - 1, 16, 1500, lines);
-    fill_lines(lines);
-    pm_enable(24, 500, PM_PD_EN | PM_SR_EN);
-    for (int round = 0; round < 12; round++) begin
-      pm_traffic(lines, 4 + round, 30);
-      repeat ((round % 4) * 250) @(negedge clk);
-      pm_check_all($sformatf("round %0d", round));
-      if (round == 5) begin
-        foreach (counters[i]) apb_set(counters[i], 32'hffff_ffff);
-        pm_check_all("after the clears");
+    // traffic into ranks in power-down, one rank at a time and then with random gaps
+    task automatic run_pm_pd_traffic();
+      longint lines[2][2][$];
+      longint fill[$];
+      for (int s = 0; s < SUBCH; s++)
+        for (int r = 0; r < PM_RANKS; r++) begin
+          pm_rank_lines(s, r, 48, 700 + 16 * r, lines[s][r]);
+          foreach (lines[s][r][i]) fill.push_back(lines[s][r][i]);
+        end
+      fill_lines(fill);
+      pm_enable(32, 16384, PM_PD_EN);
+      for (int round = 0; round < 8; round++) begin
+        int s;
+        int r;
+        s = round % SUBCH;
+        r = (round / SUBCH) % PM_RANKS;
+        pm_wait_state(s, r, PM_POWER_DOWN, 5000, "power-down entry");
+        pm_check_register(PM_REG_STATUS, "in power-down");
+        pm_traffic(lines[s][r], 12 + round, 40);
       end
-    end
-
-    // gated cycles only grow while idle, and never faster than the cycles themselves
-    foreach (off[g]) apb_read(counters[4+g], off[g]);
-    repeat (1000) @(negedge clk);
-    foreach (off[g]) begin
-      apb_read(counters[4+g], value);
-      if (value - off[g] < 0 || value - off[g] > (1000 + 40) * SUBCH) begin
+      for (int round = 0; round < 30; round++) begin
+        for (int s = 0; s < SUBCH; s++)
+          for (int r = 0; r < PM_RANKS; r++)
+            if ($urandom % 2) agents[$urandom % 4].queue_burst(line_burst($urandom % 2, 6,
+                                                                         lines[s][r][$urandom % 48], 0));
+        repeat ($urandom % 120) @(negedge clk);
+      end
+      wait_idle(20000);
+      pm_check_all("power-down traffic");
+      apb_set(PM_REG_CTRL, 0);
+      repeat (50) @(negedge clk);
+      for (int s = 0; s < SUBCH; s++)
+        for (int r = 0; r < PM_RANKS; r++)
+          if (pm_state[s][r] != PM_ACTIVE) begin
+            errors++;
+            $display("ERROR subchannel %0d rank %0d still asleep with PD_EN cleared", s, r);
+          end
+      pm_report("pm_pd_traffic");
+      if (pm_pd_entries < 8) begin
         errors++;
-        $display("ERROR power counter %03h rose by %0d in 1000 cycles", counters[4+g], value - off[g]);
+        $display("ERROR %0d power-down entries, at least 8 expected", pm_pd_entries);
       end
-    end
+    endtask
 
-    // the lock refuses the power timing registers only
-    apb_set(`LH_REG_LOCK, 1);
-    for (int i = 3; i < 9; i++) apb_expect_error(offsets[i], resets[i] + 1, 1'b1, "power timer under LOCK");
-    apb_expect_error(PM_REG_STATUS, 0, 1'b1, "PM_STATUS write");
-    apb_expect_error(PM_REG_PD_IDLE, 40, 1'b0, "PM_PD_IDLE under LOCK");
-    apb_expect_error(PM_REG_CTRL, 0, 1'b0, "PM_CTRL under LOCK");
-    apb_expect_error(PM_REG_PD_ENTRIES, 0, 1'b0, "counter clear under LOCK");
-    for (int i = 3; i < 9; i++) apb_check(offsets[i], resets[i], "power timer after refused writes");
-    pm_report("pm_counters");
-    if (pm_pd_entries + pm_sr_entries == 0) begin
-      errors++;
-      $display("ERROR no power command in the counter test");
-    end
-  endtask
+    // traffic into a subchannel in self-refresh, from active and from power-down, then longer timers
+    task automatic run_pm_sr_traffic();
+      longint lines[2][2][$];
+      longint fill[$];
+      for (int s = 0; s < SUBCH; s++)
+        for (int r = 0; r < PM_RANKS; r++) begin
+          pm_rank_lines(s, r, 32, 900 + 16 * r, lines[s][r]);
+          foreach (lines[s][r][i]) fill.push_back(lines[s][r][i]);
+        end
+      fill_lines(fill);
+      for (int round = 0; round < 6; round++) begin
+        int s;
+        longint srx_before;
+        s = round % SUBCH;
+        if (round == 3) pm_timers(5, 5, 3, 6, 120, 300);
+        pm_enable(round % 2 == 0 ? 32 : 1000, 400, round % 2 == 0 ? PM_PD_EN | PM_SR_EN : PM_SR_EN);
+        pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
+        pm_check_register(PM_REG_STATUS, "in self-refresh");
+        srx_before = pm_srx_count[s];
 
-  // gated share of every group over a long idle period with both power states enabled
-  task automatic run_pm_idle_regs(longint period, real target);
-    string names[4] = '{"queue", "scheduler", "tracker", "ECC"};
-    int earlier[4];
-    int after[4];
-    real share;
-    pm_enable(256, 16384, PM_PD_EN | PM_SR_EN);
-    repeat (200) @(negedge clk);
-    for (int g = 0; g < 4; g++) apb_read(PM_REG_OFF_QUEUE + 4 * g, earlier[g]);
-    repeat (period) @(negedge clk);
-    for (int g = 0; g < 4; g++) apb_read(PM_REG_OFF_QUEUE + 4 * g, after[g]);
-    for (int g = 0; g < 4; g++) begin
-      share = 100.0 * real'(after[g] - earlier[g]) / (real'(period) * SUBCH);
-      $display("IDLE %s %s group gated %0.1f%% target %0.1f%%", test_name("pm_idle_regs"), names[g], share, target);
-      if (share < target) begin
+        // the other subchannel's traffic leaves this one asleep
+        if (SUBCH > 1) begin
+          pm_traffic(lines[1-s][0], 16, 30);
+          if (pm_srx_count[s] != srx_before) begin
+            errors++;
+            $display("ERROR subchannel %0d left self-refresh for traffic of the other subchannel", s);
+          end
+        end
+        pm_traffic(lines[s][round % PM_RANKS], 16 + round, 40);
+        if (pm_srx_count[s] == srx_before) begin
+          errors++;
+          $display("ERROR subchannel %0d served traffic with no SRX", s);
+        end
+        apb_set(PM_REG_CTRL, 0);
+        repeat (300) @(negedge clk);
+      end
+      pm_check_all("self-refresh traffic");
+      pm_report("pm_sr_traffic");
+    endtask
+
+    // refresh stops in self-refresh and its accounting restarts at the SRX
+    task automatic run_pm_refresh();
+      longint lines[$];
+      longint sets_before[2][2];
+      longint after_srx;
+      pm_rank_lines(0, 0, 32, 1100, lines);
+      fill_lines(lines);
+      pm_enable(32, 300, PM_PD_EN | PM_SR_EN);
+      for (int round = 0; round < 3; round++) begin
+        for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
+        // twenty intervals asleep
+        repeat (20 * 256) @(negedge clk);
+        if (pm_refresh_in_sleep != 0) begin
+          errors++;
+          $display("ERROR %0d refreshes issued to ranks in self-refresh", pm_refresh_in_sleep);
+        end
+        // traffic without idle gaps long enough for self-refresh, for twelve intervals
+        apb_set(PM_REG_CTRL, PM_PD_EN);
+        sets_before = refresh_sets;
+        after_srx = cycle;
+        for (int i = 0; i < 24; i++) begin
+          agents[i % 4].queue_burst(line_burst(i % 3 == 0, 5, lines[$urandom % lines.size()], 0));
+          repeat (128) @(negedge clk);
+        end
+        wait_idle(20000);
+        for (int s = 0; s < SUBCH; s++)
+          for (int r = 0; r < PM_RANKS; r++)
+            // the count starts a few cycles before the SRX, so one interval more is allowed
+            if (refresh_sets[s][r] - sets_before[s][r] < (cycle - after_srx) / 256 - 5) begin
+              errors++;
+              $display("ERROR subchannel %0d rank %0d: %0d refreshes in %0d cycles after the SRX", s, r,
+                       refresh_sets[s][r] - sets_before[s][r], cycle - after_srx);
+            end
+        apb_set(PM_REG_CTRL, PM_PD_EN | PM_SR_EN);
+      end
+      pm_report("pm_refresh");
+      if (pm_sr_entries < 3 * SUBCH * PM_RANKS) begin
         errors++;
-        $display("ERROR %s group gated on %0.1f%% of %0d idle cycles", names[g], share, period);
+        $display("ERROR %0d self-refresh entries, %0d expected", pm_sr_entries, 3 * SUBCH * PM_RANKS);
       end
-    end
-    pm_report("pm_idle_regs");
-  endtask
+    endtask
+
+    // every sub-bank fresh HEAVY after the SRX, then OVERLAP and LIGHT through two windows
+    task automatic run_pm_tracker();
+      rh_configure(1, 2048, 512, 16384, 4);
+      // the REFS change made every sub-bank fresh HEAVY, so two boundaries and a touch retire them
+      wait_boundaries(2, 200000);
+      pm_touch_sub_banks(0);
+      pm_tracker_step("LIGHT before self-refresh", 1, 0, 0, 0);
+
+      // sleep right after a boundary, so the passes after the SRX fit in one window
+      wait_boundaries(1, 200000);
+      pm_enable(32, 200, PM_SR_EN);
+      for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
+      repeat (500) @(negedge clk);
+      apb_set(PM_REG_CTRL, 0);
+      for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_ACTIVE, 5000, "self-refresh exit");
+
+      pm_tracker_step("fresh HEAVY after the SRX", 2, 0, 0, -1);
+      wait_boundaries(1, 200000);
+      pm_tracker_step("OVERLAP after one boundary", 3, PM_SUB_BANKS, 0, -1);
+      wait_boundaries(1, 200000);
+      pm_tracker_step("LIGHT after two boundaries", 4, 0, PM_SUB_BANKS, 0);
+      pm_tracker_step("LIGHT again", 5, 0, 0, 0);
+      pm_report("pm_tracker");
+    endtask
+
+    // an attack before self-refresh, and again from the first cycle after the SRX
+    task automatic run_pm_attack();
+      int samples[2];
+      int oracle_violations;
+      rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+      many_sided(0, 4000, 8, 2);
+      start_attack(0);
+      wait_boundaries(1, 200000);
+      stop_attack(0, 20000);
+
+      pm_enable(32, 300, PM_PD_EN | PM_SR_EN);
+      for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
+      repeat (1000) @(negedge clk);
+      apb_read(REG_RH_MIT_SAMPLE, samples[0]);
+      start_attack(0);
+      wait_boundaries(3, 400000);
+      stop_attack(0, 20000);
+      apb_read(REG_RH_MIT_SAMPLE, samples[1]);
+      oracle_violations = dram0.oracle_violation_total();
+`ifndef LH_REDUCED
+      oracle_violations += dram1.oracle_violation_total();
+`endif
+      $display("PM %s: %0d sample mitigations after the SRX, oracle violations %0d, highest count %0d bound %0d",
+               test_name("pm_attack"), samples[1] - samples[0], oracle_violations, dram0.oracle_max_count(),
+               4 * rh_radius * (rh_threshold + 4));
+      if (oracle_violations != 0) begin
+        errors++;
+        $display("ERROR %0d victims reached the protected bound", oracle_violations);
+      end
+      if (samples[1] == samples[0] || pm_srx_count[0] == 0) begin
+        errors++;
+        $display("ERROR the attack after the SRX was not sampled (%0d SRX)", pm_srx_count[0]);
+      end
+      pm_report("pm_attack");
+    endtask
+
+    task automatic run_pm_reset();
+      longint lines[$];
+      int off_before;
+      int off_after;
+      pm_rank_lines(0, 0, 16, 1300, lines);
+
+      // idle with every group gated
+      fill_lines(lines);
+      apb_read(PM_REG_OFF_QUEUE, off_before);
+      repeat (2000) @(negedge clk);
+      apb_read(PM_REG_OFF_QUEUE, off_after);
+      if (off_after - off_before < 1500 * SUBCH) begin
+        errors++;
+        $display("ERROR queue group gated on %0d of 2000 idle cycles before the reset", (off_after - off_before) / SUBCH);
+      end
+      pm_reset_and_access("of an idle gated block", lines[0]);
+      pm_traffic(lines, 24, 50);
+
+      // in self-refresh
+      fill_lines(lines);
+      pm_enable(32, 300, PM_PD_EN | PM_SR_EN);
+      for (int s = 0; s < SUBCH; s++) pm_wait_subchannel(s, PM_SELF_REFRESH, 20000, "self-refresh entry");
+      repeat (100) @(negedge clk);
+      pm_reset_and_access("in self-refresh", lines[1]);
+      pm_traffic(lines, 24, 50);
+
+      // in power-down
+      fill_lines(lines);
+      pm_enable(32, 16384, PM_PD_EN);
+      pm_wait_state(0, 0, PM_POWER_DOWN, 5000, "power-down entry");
+      pm_reset_and_access("in power-down", lines[2]);
+      pm_traffic(lines, 24, 50);
+      pm_check_all("after the resets");
+      pm_report("pm_reset");
+    endtask
+
+    // reset values, counters against the monitor, clears and the lock
+    task automatic run_pm_counters();
+      longint lines[$];
+      int resets[10] = '{0, 256, 16384, 3, 3, 2, 4, 98, 256, 0};
+      int offsets[10] = '{PM_REG_CTRL, PM_REG_PD_IDLE, PM_REG_SR_IDLE, PM_REG_T_PD, PM_REG_T_XP, PM_REG_T_CPDED,
+                          PM_REG_T_CSL, PM_REG_T_XS, PM_REG_T_XS_DLL, PM_REG_STATUS};
+      int counters[8] = '{PM_REG_PD_ENTRIES, PM_REG_SR_ENTRIES, PM_REG_PD_CYCLES, PM_REG_SR_CYCLES, PM_REG_OFF_QUEUE,
+                          PM_REG_OFF_SCHED, PM_REG_OFF_TRACKER, PM_REG_OFF_ECC};
+      int value;
+      int off[4];
+      foreach (offsets[i]) apb_check(offsets[i], resets[i], "power register reset value");
+      pm_check_all("after bring-up");
+
+      pm_rank_lines(0, 0, 16, 1500, lines);
+      if (SUBCH > 1) pm_rank_lines(1, PM_RANKS - 1, 16, 1500, lines);
+      fill_lines(lines);
+      pm_enable(24, 500, PM_PD_EN | PM_SR_EN);
+      for (int round = 0; round < 12; round++) begin
+        pm_traffic(lines, 4 + round, 30);
+        repeat ((round % 4) * 250) @(negedge clk);
+        pm_check_all($sformatf("round %0d", round));
+        if (round == 5) begin
+          foreach (counters[i]) apb_set(counters[i], 32'hffff_ffff);
+          pm_check_all("after the clears");
+        end
+      end
+
+      // gated cycles only grow while idle, and never faster than the cycles themselves
+      foreach (off[g]) apb_read(counters[4+g], off[g]);
+      repeat (1000) @(negedge clk);
+      foreach (off[g]) begin
+        apb_read(counters[4+g], value);
+        if (value - off[g] < 0 || value - off[g] > (1000 + 40) * SUBCH) begin
+          errors++;
+          $display("ERROR power counter %03h rose by %0d in 1000 cycles", counters[4+g], value - off[g]);
+        end
+      end
+
+      // the lock refuses the power timing registers only
+      apb_set(`LH_REG_LOCK, 1);
+      for (int i = 3; i < 9; i++) apb_expect_error(offsets[i], resets[i] + 1, 1'b1, "power timer under LOCK");
+      apb_expect_error(PM_REG_STATUS, 0, 1'b1, "PM_STATUS write");
+      apb_expect_error(PM_REG_PD_IDLE, 40, 1'b0, "PM_PD_IDLE under LOCK");
+      apb_expect_error(PM_REG_CTRL, 0, 1'b0, "PM_CTRL under LOCK");
+      apb_expect_error(PM_REG_PD_ENTRIES, 0, 1'b0, "counter clear under LOCK");
+      for (int i = 3; i < 9; i++) apb_check(offsets[i], resets[i], "power timer after refused writes");
+      pm_report("pm_counters");
+      if (pm_pd_entries + pm_sr_entries == 0) begin
+        errors++;
+        $display("ERROR no power command in the counter test");
+      end
+    endtask
+
+    // gated share of every group over a long idle period with both power states enabled
+    task automatic run_pm_idle_regs(longint period, real target);
+      string names[4] = '{"queue", "scheduler", "tracker", "ECC"};
+      int earlier[4];
+      int after[4];
+      real share;
+      pm_enable(256, 16384, PM_PD_EN | PM_SR_EN);
+      repeat (200) @(negedge clk);
+      for (int g = 0; g < 4; g++) apb_read(PM_REG_OFF_QUEUE + 4 * g, earlier[g]);
+      repeat (period) @(negedge clk);
+      for (int g = 0; g < 4; g++) apb_read(PM_REG_OFF_QUEUE + 4 * g, after[g]);
+      for (int g = 0; g < 4; g++) begin
+        share = 100.0 * real'(after[g] - earlier[g]) / (real'(period) * SUBCH);
+        $display("IDLE %s %s group gated %0.1f%% target %0.1f%%", test_name("pm_idle_regs"), names[g], share, target);
+        if (share < target) begin
+          errors++;
+          $display("ERROR %s group gated on %0.1f%% of %0d idle cycles", names[g], share, period);
+        end
+      end
+      pm_report("pm_idle_regs");
+    endtask
+
+  endclass

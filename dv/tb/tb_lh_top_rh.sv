@@ -544,189 +544,6 @@
 `endif
   endtask
 
-  // single-sided: one row, every read a new ACT
-  task automatic run_rh_single();
-    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
-    set_attack(0, {5000});
-    start_attack(0);
-    wait_boundaries(3, 200000);
-    stop_attack(0, 20000);
-    rh_report("rh_single");
-    expect_mitigations("single-sided attack");
-  endtask
-
-  // double-sided on a victim, and on a victim whose aggressors lie in two sub-banks
-  task automatic run_rh_double();
-    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
-    set_attack(0, {5000, 5002});
-    start_attack(0);
-    wait_boundaries(2, 200000);
-    stop_attack(0, 20000);
-    set_attack(0, {SUB_BANK_ROWS - 1, SUB_BANK_ROWS + 1});
-    start_attack(0);
-    wait_boundaries(2, 200000);
-    stop_attack(0, 20000);
-    rh_report("rh_double");
-    expect_mitigations("double-sided attack");
-  endtask
-
-  // many-sided: more aggressors than table entries in one sub-bank, so it spills into HEAVY
-  task automatic run_rh_many();
-    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
-    many_sided(0, 6000, 25, 2);
-    start_attack(0);
-    wait_boundaries(3, 200000);
-    stop_attack(0, 20000);
-    rh_report("rh_many");
-    expect_mitigations("many-sided attack");
-    if (rh_to_heavy == 0) begin
-      errors++;
-      $display("ERROR the many-sided attack never took its sub-bank to HEAVY");
-    end
-  endtask
-
-  // double-sided attacks that move across the four sub-banks of a bank, at the sub-bank edges
-  task automatic run_rh_rotate();
-    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
-    for (int round = 0; round < 12; round++) begin
-      int edge_row;
-      edge_row = SUB_BANK_ROWS * (round % 4);
-      if (round % 4 == 0) set_attack(0, {100 + round, 102 + round});
-      else set_attack(0, {edge_row - 1, edge_row + 1});
-      start_attack(0);
-      repeat (2500) @(negedge clk);
-      stop_attack(0, 20000);
-    end
-    rh_report("rh_rotate");
-    expect_mitigations("rotating attack");
-  endtask
-
-  // a sub-bank is taken to HEAVY, then a double-sided attack on it starts at refresh offsets
-  // around the boundaries at which it leaves HEAVY and OVERLAP
-  task automatic run_rh_heavy_exit();
-    int offsets[4] = '{-1, 0, 1, 4};
-    rh_attack_setup(1, 32, 16, 16384, 4, 1'b1);
-    foreach (offsets[k]) begin
-      longint target;
-      many_sided(0, 8000, 28, 2);
-      start_attack(0);
-      wait_boundaries(1, 200000);
-      repeat (2500) @(negedge clk);
-      stop_attack(0, 20000);
-      // one boundary takes it to OVERLAP and the next to LIGHT
-      target = refresh_sets[0][0] + refreshes_to_boundary() + rh_window + offsets[k];
-      while (refresh_sets[0][0] < target) @(negedge clk);
-      set_attack(0, {8001 + 2 * k, 8003 + 2 * k});
-      start_attack(0);
-      wait_boundaries(1, 200000);
-      repeat (1000) @(negedge clk);
-      stop_attack(0, 20000);
-    end
-    rh_report("rh_heavy_exit");
-    expect_mitigations("attack across heavy exit");
-  endtask
-
-  // ACTs to one sub-bank T_RC apart with ACTs to other sub-banks in every cycle between, so that
-  // the tracker pipeline holds other sub-banks whenever one comes back. Three attackers on banks of
-  // three bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle. T_RC of
-  // 3 is the shortest at which a demand ACT can follow its own RDA and auto-precharge, and a
-  // mitigation pair leaves its PRE in the row slot between, so no shorter case exists.
-  task automatic run_rh_back_to_back();
-    watchdog = 1000000;
-    short_timing(1, 1, 1, 3, 1);
-    closed_page();
-    rh_configure(2, 32, 16, 16384, 8);
-    rh_watch = 1'b1;
-    watch_bank = row_key(0, 0, 1, 0, 0);
-    attacked_banks = 3;
-    wait_boundaries(3, 200000);
-    dram0.clear_oracle();
-    tight_gap = 3;
-    tight_pairs = 0;
-    set_attack(0, {7000, 7003});
-    for (int port = 1; port < 3; port++) begin
-      attack_lines[port].delete();
-      attack_lines[port].push_back(line_at(0, port + 1, port, 7100 + port, 0));
-      attack_lines[port].push_back(line_at(0, port + 1, port, 7104 + port, 1));
-    end
-    for (int port = 0; port < 3; port++) start_attack(port);
-    wait_boundaries(2, 200000);
-    for (int port = 0; port < 3; port++) stop_attack(port, 20000);
-    rh_report("rh_back_to_back");
-    expect_mitigations("back-to-back attack");
-    foreach (act_gaps[g]) $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart",
-                                   test_name("rh_back_to_back"), act_gaps[g], g);
-    $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart with other sub-banks in every cycle between",
-             test_name("rh_back_to_back"), tight_pairs, tight_gap);
-    if (tight_pairs == 0) begin
-      errors++;
-      $display("ERROR no two ACTs to one sub-bank %0d cycles apart with ACTs to other sub-banks between",
-               tight_gap);
-    end
-  endtask
-
-  // thresholds and spill limits applied through the shadows while a double-sided attack runs;
-  // a shadow write alone changes nothing, and the oracle uses the highest threshold
-  task automatic run_rh_thresholds();
-    int thresholds[6] = '{48, 32, 64, 40, 32, 56};
-    rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
-    oracle_config(1, 4 * (64 + 4));
-    set_attack(0, {9000, 9002});
-    start_attack(0);
-    foreach (thresholds[k]) begin
-      repeat (3000) @(negedge clk);
-      apb_set(REG_RH_THRESH, thresholds[k] | ((thresholds[k] / 4) << 16));
-      repeat (500) @(negedge clk);
-      apb_set(`LH_REG_APPLY, APPLY_TRACKER);
-    end
-    wait_boundaries(2, 200000);
-    stop_attack(0, 20000);
-    rh_threshold = 64;
-    rh_report("rh_thresholds");
-    expect_mitigations("attack under threshold changes");
-  endtask
-
-  // streams on every bank keep refresh postponed to its bound while two attackers at radius 2
-  // keep mitigation queued in their banks
-  task automatic run_rh_refresh_bound();
-    longint worst;
-    rh_configure(2, 32, 16, 16384, 8);
-    closed_page();
-    rh_watch = 1'b1;
-    watch_bank = row_key(0, 0, 1, 0, 0);
-    attacked_banks = 2;
-    wait_boundaries(3, 200000);
-    dram0.clear_oracle();
-    background_on = 1'b1;
-    fork
-      stream(2, 1'b0, 0, 8, 16, 0);
-      stream(3, 1'b1, 0, 8, 16, 0);
-    join_none
-    set_attack(0, {10000, 10002});
-    attack_lines[1].delete();
-    attack_lines[1].push_back(line_at(0, 1, 1, 11000, 0));
-    attack_lines[1].push_back(line_at(0, 1, 1, 11002, 0));
-    start_attack(0);
-    start_attack(1);
-    wait_boundaries(2, 300000);
-    stop_attack(0, 20000);
-    stop_attack(1, 20000);
-    stop_background(50000);
-    rh_report("rh_refresh_bound");
-    expect_mitigations("attack beside refresh at its bound");
-  endtask
-
-  // radius 2: mitigation ACTs of the victims trigger in turn and widen the entry in service
-  task automatic run_rh_radius2();
-    rh_attack_setup(2, 32, 16, 16384, 8, 1'b1);
-    set_attack(0, {12000, 12004});
-    start_attack(0);
-    wait_boundaries(3, 200000);
-    stop_attack(0, 20000);
-    rh_report("rh_radius2");
-    expect_mitigations("radius 2 attack");
-  endtask
-
   // benign generators: no ACT of a row that no port asked for over many windows
   task automatic zipf_stream(int port);
     longint lines[$];
@@ -761,51 +578,6 @@
     end
   endtask
 
-  // T and L follow the window as the reset values follow the real one (L at least W / 5120, T
-  // twice L): a window of 128 refreshes of T_REFI2 gives L 16 and T 32
-  task automatic run_rh_benign();
-    string kinds[3] = '{"sequential", "uniform random", "zipf"};
-    watchdog = 3000000;
-    rh_configure(1, 32, 16, 16384, 64);
-    rh_watch = 1'b1;
-    wait_boundaries(3, 400000);
-    for (int kind = 0; kind < 3; kind++) begin
-      most_row_acts = 0;
-      most_subbank_acts = 0;
-      background_on = 1'b1;
-      case (kind)
-        0: fork
-          sequential_stream(0);
-          sequential_stream(1);
-          sequential_stream(2);
-          sequential_stream(3);
-        join_none
-        1: fork
-          random_stream(0);
-          random_stream(1);
-          random_stream(2);
-          random_stream(3);
-        join_none
-        default: fork
-          zipf_stream(0);
-          zipf_stream(1);
-          zipf_stream(2);
-          zipf_stream(3);
-        join_none
-      endcase
-      wait_boundaries(2, 400000);
-      stop_background(100000);
-      $display("RH %s %s: most ACTs in one window %0d of a row, %0d of a sub-bank (T %0d, L %0d)",
-               test_name("rh_benign"), kinds[kind], most_row_acts, most_subbank_acts, 32, 16);
-    end
-    rh_report("rh_benign");
-    if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0 || rh_to_heavy != 0) begin
-      errors++;
-      $display("ERROR benign traffic caused tracker work: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs, %0d entries into HEAVY",
-               foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
-    end
-  endtask
-
   // benign port: random lines, or 16-line bursts that walk through its own region
   task automatic benign_reads(int port, bit sequential = 1'b0);
     int n;
@@ -835,67 +607,6 @@
     apb_set(REG_METER_BUDGET, budget);
     apb_set(`LH_REG_APPLY, APPLY_TRACKER);
     apb_set(`LH_REG_THROTTLE, throttle_interval);
-  endtask
-
-  // port 0 reads alone, then beside a many-sided attack from port 1 with metering off and under
-  // a budget. Both attacked spans are held to the target.
-  task automatic run_rh_benign_bandwidth(bit sequential, real target);
-    string name;
-    string titles[3] = '{"alone", "attacked", "metered"};
-    longint window;
-    longint bytes[3];
-    real percent[3];
-    int meter_interval;
-    int budget;
-    int throttle_interval;
-    name = sequential ? "rh_benign_bw_seq" : "rh_benign_bw";
-    if (!$value$plusargs("meter_ivl=%d", meter_interval)) meter_interval = BENIGN_METER_IVL;
-    if (!$value$plusargs("meter_budget=%d", budget)) budget = BENIGN_METER_BUDGET;
-    if (!$value$plusargs("throttle_interval=%d", throttle_interval)) throttle_interval = BENIGN_THROTTLE_INTERVAL;
-    rh_configure(1, 32, 16, 16384, 8);
-    rh_watch = 1'b1;
-    watch_bank = row_key(0, 0, 1, 0, 0);
-    wait_boundaries(3, 200000);
-    window = 2 * rh_window * T_REFI2_RESET;
-    many_sided(1, 6000, 28, 2);
-    for (int span = 0; span < 3; span++) begin
-      longint start;
-      if (span == 2) rh_metering(meter_interval, budget, throttle_interval);
-      background_on = 1'b1;
-      fork
-        benign_reads(0, sequential);
-      join_none
-      if (span > 0) start_attack(1);
-      repeat (2000) @(negedge clk);
-      start = agents[0].read_bytes;
-      wait_start();
-      repeat (window) @(negedge clk);
-      wait_stop(titles[span]);
-      bytes[span] = agents[0].read_bytes - start;
-      if (span > 0) stop_attack(1, 20000);
-      stop_background(50000);
-    end
-    rh_metering('h10000, 0, 16);
-    rh_report(name);
-    wait_report(test_name(name));
-    $display("benign port: %0d bytes alone, %0d beside the attack and %0d beside the metered attack in %0d cycles",
-             bytes[0], bytes[1], bytes[2], window);
-    $display("metering: METER_IVL %0d, METER_BUDGET %0d, THROTTLE.INTERVAL %0d", meter_interval, budget,
-             throttle_interval);
-    for (int span = 1; span < 3; span++) begin
-      percent[span] = 100.0 * real'(bytes[span]) / real'(bytes[0]);
-      $display("BANDWIDTH %s%s %0.1f%% target %0.1f%%", test_name(name), span == 2 ? " metered" : "",
-               percent[span], target);
-      if (percent[span] < target) begin
-        errors++;
-        $display("ERROR benign port keeps %0.1f%% of its bandwidth%s, target %0.1f%%", percent[span],
-                 span == 2 ? " under metering" : "", target);
-      end
-    end
-    if (rh_to_heavy == 0) begin
-      errors++;
-      $display("ERROR the attack never took its sub-bank to HEAVY");
-    end
   endtask
 
   // smallest count b with P(X > b) below 1e-4 for X binomial over n runs of escape probability q
@@ -930,82 +641,376 @@
     end
   endtask
 
-  // heavy-mode escapes. In a sampled sub-bank (HEAVY, OVERLAP or failed closed, as the tracker
-  // model has it) a run of an aggressor's demand ACTs ends at the first victim ACT of a
-  // mitigation that it raised, and a run that reaches T without one is an escape, which a valid
-  // configuration allows with probability (1 - p)^T. Phase 1 rotates over 28 rows, phase 2
-  // hammers one row after a spill has made its sub-bank HEAVY.
-  task automatic run_rh_escape();
-    int threshold;
-    int probability;
-    int samples_before;
-    int samples_after;
-    longint eligible[3];
-    longint mitigated[3];
-    longint escapes[3];
-    longint all_eligible;
-    real p;
-    real q;
-    real sigma;
-    watchdog = 1500000;
-    threshold = 64;
-    probability = 8192;
-    p = real'(probability) / 65536.0;
-    q = (1.0 - p) ** threshold;
-    rh_attack_setup(1, threshold, 16, probability, 8, 1'b1);
-    read_counter(REG_RH_MIT_SAMPLE, samples_before);
+  // tracker and mitigation modes
+  class rh_modes;
 
-    many_sided(0, 20000, 28, 4);
-    start_attack(0);
-    wait_heavy(20000);
-    tb_rh_sb_phase(1);
-    wait_boundaries(4, 400000);
-    tb_rh_sb_phase(0);
-    stop_attack(0, 20000);
-
-    for (int round = 0; round < 4; round++) begin
-      many_sided(0, 24000 + 512 * round, 28, 4);
+    // single-sided: one row, every read a new ACT
+    task automatic run_rh_single();
+      rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+      set_attack(0, {5000});
       start_attack(0);
-      wait_heavy(20000);
+      wait_boundaries(3, 200000);
       stop_attack(0, 20000);
-      set_attack(0, {24000 + 512 * round + 201});
-      tb_rh_sb_phase(2);
+      rh_report("rh_single");
+      expect_mitigations("single-sided attack");
+    endtask
+
+    // double-sided on a victim, and on a victim whose aggressors lie in two sub-banks
+    task automatic run_rh_double();
+      rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+      set_attack(0, {5000, 5002});
       start_attack(0);
       wait_boundaries(2, 200000);
+      stop_attack(0, 20000);
+      set_attack(0, {SUB_BANK_ROWS - 1, SUB_BANK_ROWS + 1});
+      start_attack(0);
+      wait_boundaries(2, 200000);
+      stop_attack(0, 20000);
+      rh_report("rh_double");
+      expect_mitigations("double-sided attack");
+    endtask
+
+    // many-sided: more aggressors than table entries in one sub-bank, so it spills into HEAVY
+    task automatic run_rh_many();
+      rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+      many_sided(0, 6000, 25, 2);
+      start_attack(0);
+      wait_boundaries(3, 200000);
+      stop_attack(0, 20000);
+      rh_report("rh_many");
+      expect_mitigations("many-sided attack");
+      if (rh_to_heavy == 0) begin
+        errors++;
+        $display("ERROR the many-sided attack never took its sub-bank to HEAVY");
+      end
+    endtask
+
+    // double-sided attacks that move across the four sub-banks of a bank, at the sub-bank edges
+    task automatic run_rh_rotate();
+      rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+      for (int round = 0; round < 12; round++) begin
+        int edge_row;
+        edge_row = SUB_BANK_ROWS * (round % 4);
+        if (round % 4 == 0) set_attack(0, {100 + round, 102 + round});
+        else set_attack(0, {edge_row - 1, edge_row + 1});
+        start_attack(0);
+        repeat (2500) @(negedge clk);
+        stop_attack(0, 20000);
+      end
+      rh_report("rh_rotate");
+      expect_mitigations("rotating attack");
+    endtask
+
+    // a sub-bank is taken to HEAVY, then a double-sided attack on it starts at refresh offsets
+    // around the boundaries at which it leaves HEAVY and OVERLAP
+    task automatic run_rh_heavy_exit();
+      int offsets[4] = '{-1, 0, 1, 4};
+      rh_attack_setup(1, 32, 16, 16384, 4, 1'b1);
+      foreach (offsets[k]) begin
+        longint target;
+        many_sided(0, 8000, 28, 2);
+        start_attack(0);
+        wait_boundaries(1, 200000);
+        repeat (2500) @(negedge clk);
+        stop_attack(0, 20000);
+        // one boundary takes it to OVERLAP and the next to LIGHT
+        target = refresh_sets[0][0] + refreshes_to_boundary() + rh_window + offsets[k];
+        while (refresh_sets[0][0] < target) @(negedge clk);
+        set_attack(0, {8001 + 2 * k, 8003 + 2 * k});
+        start_attack(0);
+        wait_boundaries(1, 200000);
+        repeat (1000) @(negedge clk);
+        stop_attack(0, 20000);
+      end
+      rh_report("rh_heavy_exit");
+      expect_mitigations("attack across heavy exit");
+    endtask
+
+    // ACTs to one sub-bank T_RC apart with ACTs to other sub-banks in every cycle between, so that
+    // the tracker pipeline holds other sub-banks whenever one comes back. Three attackers on banks of
+    // three bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle. T_RC of
+    // 3 is the shortest at which a demand ACT can follow its own RDA and auto-precharge, and a
+    // mitigation pair leaves its PRE in the row slot between, so no shorter case exists.
+    task automatic run_rh_back_to_back();
+      watchdog = 1000000;
+      short_timing(1, 1, 1, 3, 1);
+      closed_page();
+      rh_configure(2, 32, 16, 16384, 8);
+      rh_watch = 1'b1;
+      watch_bank = row_key(0, 0, 1, 0, 0);
+      attacked_banks = 3;
+      wait_boundaries(3, 200000);
+      dram0.clear_oracle();
+      tight_gap = 3;
+      tight_pairs = 0;
+      set_attack(0, {7000, 7003});
+      for (int port = 1; port < 3; port++) begin
+        attack_lines[port].delete();
+        attack_lines[port].push_back(line_at(0, port + 1, port, 7100 + port, 0));
+        attack_lines[port].push_back(line_at(0, port + 1, port, 7104 + port, 1));
+      end
+      for (int port = 0; port < 3; port++) start_attack(port);
+      wait_boundaries(2, 200000);
+      for (int port = 0; port < 3; port++) stop_attack(port, 20000);
+      rh_report("rh_back_to_back");
+      expect_mitigations("back-to-back attack");
+      foreach (act_gaps[g]) $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart",
+                                     test_name("rh_back_to_back"), act_gaps[g], g);
+      $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart with other sub-banks in every cycle between",
+               test_name("rh_back_to_back"), tight_pairs, tight_gap);
+      if (tight_pairs == 0) begin
+        errors++;
+        $display("ERROR no two ACTs to one sub-bank %0d cycles apart with ACTs to other sub-banks between",
+                 tight_gap);
+      end
+    endtask
+
+    // thresholds and spill limits applied through the shadows while a double-sided attack runs;
+    // a shadow write alone changes nothing, and the oracle uses the highest threshold
+    task automatic run_rh_thresholds();
+      int thresholds[6] = '{48, 32, 64, 40, 32, 56};
+      rh_attack_setup(1, 32, 16, 16384, 8, 1'b1);
+      oracle_config(1, 4 * (64 + 4));
+      set_attack(0, {9000, 9002});
+      start_attack(0);
+      foreach (thresholds[k]) begin
+        repeat (3000) @(negedge clk);
+        apb_set(REG_RH_THRESH, thresholds[k] | ((thresholds[k] / 4) << 16));
+        repeat (500) @(negedge clk);
+        apb_set(`LH_REG_APPLY, APPLY_TRACKER);
+      end
+      wait_boundaries(2, 200000);
+      stop_attack(0, 20000);
+      rh_threshold = 64;
+      rh_report("rh_thresholds");
+      expect_mitigations("attack under threshold changes");
+    endtask
+
+    // streams on every bank keep refresh postponed to its bound while two attackers at radius 2
+    // keep mitigation queued in their banks
+    task automatic run_rh_refresh_bound();
+      longint worst;
+      rh_configure(2, 32, 16, 16384, 8);
+      closed_page();
+      rh_watch = 1'b1;
+      watch_bank = row_key(0, 0, 1, 0, 0);
+      attacked_banks = 2;
+      wait_boundaries(3, 200000);
+      dram0.clear_oracle();
+      background_on = 1'b1;
+      fork
+        stream(2, 1'b0, 0, 8, 16, 0);
+        stream(3, 1'b1, 0, 8, 16, 0);
+      join_none
+      set_attack(0, {10000, 10002});
+      attack_lines[1].delete();
+      attack_lines[1].push_back(line_at(0, 1, 1, 11000, 0));
+      attack_lines[1].push_back(line_at(0, 1, 1, 11002, 0));
+      start_attack(0);
+      start_attack(1);
+      wait_boundaries(2, 300000);
+      stop_attack(0, 20000);
+      stop_attack(1, 20000);
+      stop_background(50000);
+      rh_report("rh_refresh_bound");
+      expect_mitigations("attack beside refresh at its bound");
+    endtask
+
+    // radius 2: mitigation ACTs of the victims trigger in turn and widen the entry in service
+    task automatic run_rh_radius2();
+      rh_attack_setup(2, 32, 16, 16384, 8, 1'b1);
+      set_attack(0, {12000, 12004});
+      start_attack(0);
+      wait_boundaries(3, 200000);
+      stop_attack(0, 20000);
+      rh_report("rh_radius2");
+      expect_mitigations("radius 2 attack");
+    endtask
+
+    // T and L follow the window as the reset values follow the real one (L at least W / 5120, T
+    // twice L): a window of 128 refreshes of T_REFI2 gives L 16 and T 32
+    task automatic run_rh_benign();
+      string kinds[3] = '{"sequential", "uniform random", "zipf"};
+      watchdog = 3000000;
+      rh_configure(1, 32, 16, 16384, 64);
+      rh_watch = 1'b1;
+      wait_boundaries(3, 400000);
+      for (int kind = 0; kind < 3; kind++) begin
+        most_row_acts = 0;
+        most_subbank_acts = 0;
+        background_on = 1'b1;
+        case (kind)
+          0: fork
+            sequential_stream(0);
+            sequential_stream(1);
+            sequential_stream(2);
+            sequential_stream(3);
+          join_none
+          1: fork
+            random_stream(0);
+            random_stream(1);
+            random_stream(2);
+            random_stream(3);
+          join_none
+          default: fork
+            zipf_stream(0);
+            zipf_stream(1);
+            zipf_stream(2);
+            zipf_stream(3);
+          join_none
+        endcase
+        wait_boundaries(2, 400000);
+        stop_background(100000);
+        $display("RH %s %s: most ACTs in one window %0d of a row, %0d of a sub-bank (T %0d, L %0d)",
+                 test_name("rh_benign"), kinds[kind], most_row_acts, most_subbank_acts, 32, 16);
+      end
+      rh_report("rh_benign");
+      if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0 || rh_to_heavy != 0) begin
+        errors++;
+        $display("ERROR benign traffic caused tracker work: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs, %0d entries into HEAVY",
+                 foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
+      end
+    endtask
+
+    // port 0 reads alone, then beside a many-sided attack from port 1 with metering off and under
+    // a budget. Both attacked spans are held to the target.
+    task automatic run_rh_benign_bandwidth(bit sequential, real target);
+      string name;
+      string titles[3] = '{"alone", "attacked", "metered"};
+      longint window;
+      longint bytes[3];
+      real percent[3];
+      int meter_interval;
+      int budget;
+      int throttle_interval;
+      name = sequential ? "rh_benign_bw_seq" : "rh_benign_bw";
+      if (!$value$plusargs("meter_ivl=%d", meter_interval)) meter_interval = BENIGN_METER_IVL;
+      if (!$value$plusargs("meter_budget=%d", budget)) budget = BENIGN_METER_BUDGET;
+      if (!$value$plusargs("throttle_interval=%d", throttle_interval)) throttle_interval = BENIGN_THROTTLE_INTERVAL;
+      rh_configure(1, 32, 16, 16384, 8);
+      rh_watch = 1'b1;
+      watch_bank = row_key(0, 0, 1, 0, 0);
+      wait_boundaries(3, 200000);
+      window = 2 * rh_window * T_REFI2_RESET;
+      many_sided(1, 6000, 28, 2);
+      for (int span = 0; span < 3; span++) begin
+        longint start;
+        if (span == 2) rh_metering(meter_interval, budget, throttle_interval);
+        background_on = 1'b1;
+        fork
+          benign_reads(0, sequential);
+        join_none
+        if (span > 0) start_attack(1);
+        repeat (2000) @(negedge clk);
+        start = agents[0].read_bytes;
+        wait_start();
+        repeat (window) @(negedge clk);
+        wait_stop(titles[span]);
+        bytes[span] = agents[0].read_bytes - start;
+        if (span > 0) stop_attack(1, 20000);
+        stop_background(50000);
+      end
+      rh_metering('h10000, 0, 16);
+      rh_report(name);
+      wait_report(test_name(name));
+      $display("benign port: %0d bytes alone, %0d beside the attack and %0d beside the metered attack in %0d cycles",
+               bytes[0], bytes[1], bytes[2], window);
+      $display("metering: METER_IVL %0d, METER_BUDGET %0d, THROTTLE.INTERVAL %0d", meter_interval, budget,
+               throttle_interval);
+      for (int span = 1; span < 3; span++) begin
+        percent[span] = 100.0 * real'(bytes[span]) / real'(bytes[0]);
+        $display("BANDWIDTH %s%s %0.1f%% target %0.1f%%", test_name(name), span == 2 ? " metered" : "",
+                 percent[span], target);
+        if (percent[span] < target) begin
+          errors++;
+          $display("ERROR benign port keeps %0.1f%% of its bandwidth%s, target %0.1f%%", percent[span],
+                   span == 2 ? " under metering" : "", target);
+        end
+      end
+      if (rh_to_heavy == 0) begin
+        errors++;
+        $display("ERROR the attack never took its sub-bank to HEAVY");
+      end
+    endtask
+
+    // heavy-mode escapes. In a sampled sub-bank (HEAVY, OVERLAP or failed closed, as the tracker
+    // model has it) a run of an aggressor's demand ACTs ends at the first victim ACT of a
+    // mitigation that it raised, and a run that reaches T without one is an escape, which a valid
+    // configuration allows with probability (1 - p)^T. Phase 1 rotates over 28 rows, phase 2
+    // hammers one row after a spill has made its sub-bank HEAVY.
+    task automatic run_rh_escape();
+      int threshold;
+      int probability;
+      int samples_before;
+      int samples_after;
+      longint eligible[3];
+      longint mitigated[3];
+      longint escapes[3];
+      longint all_eligible;
+      real p;
+      real q;
+      real sigma;
+      watchdog = 1500000;
+      threshold = 64;
+      probability = 8192;
+      p = real'(probability) / 65536.0;
+      q = (1.0 - p) ** threshold;
+      rh_attack_setup(1, threshold, 16, probability, 8, 1'b1);
+      read_counter(REG_RH_MIT_SAMPLE, samples_before);
+
+      many_sided(0, 20000, 28, 4);
+      start_attack(0);
+      wait_heavy(20000);
+      tb_rh_sb_phase(1);
+      wait_boundaries(4, 400000);
       tb_rh_sb_phase(0);
       stop_attack(0, 20000);
-    end
-    read_counter(REG_RH_MIT_SAMPLE, samples_after);
 
-    rh_report("rh_escape");
-    // samples are compared with every sampled demand ACT since the setup, phases or not
-    tb_rh_sb_escapes(0, eligible[0], mitigated[0], escapes[0]);
-    all_eligible = eligible[0];
-    for (int phase = 1; phase <= 2; phase++) begin
-      int bound;
-      tb_rh_sb_escapes(phase, eligible[phase], mitigated[phase], escapes[phase]);
-      all_eligible += eligible[phase];
-      bound = binomial_bound(mitigated[phase] + escapes[phase], q);
-      $display("RH %s %s: %0d sampled demand ACTs, %0d runs ended by a mitigation, %0d escapes, binomial bound %0d",
-               test_name("rh_escape"), phase == 1 ? "rotating rows" : "one row", eligible[phase],
-               mitigated[phase], escapes[phase], bound);
-      if (escapes[phase] > bound) begin
-        errors++;
-        $display("ERROR %0d escapes, binomial bound %0d", escapes[phase], bound);
+      for (int round = 0; round < 4; round++) begin
+        many_sided(0, 24000 + 512 * round, 28, 4);
+        start_attack(0);
+        wait_heavy(20000);
+        stop_attack(0, 20000);
+        set_attack(0, {24000 + 512 * round + 201});
+        tb_rh_sb_phase(2);
+        start_attack(0);
+        wait_boundaries(2, 200000);
+        tb_rh_sb_phase(0);
+        stop_attack(0, 20000);
       end
-      if (eligible[phase] < 1000) begin
-        errors++;
-        $display("ERROR only %0d demand ACTs in sampled sub-banks", eligible[phase]);
+      read_counter(REG_RH_MIT_SAMPLE, samples_after);
+
+      rh_report("rh_escape");
+      // samples are compared with every sampled demand ACT since the setup, phases or not
+      tb_rh_sb_escapes(0, eligible[0], mitigated[0], escapes[0]);
+      all_eligible = eligible[0];
+      for (int phase = 1; phase <= 2; phase++) begin
+        int bound;
+        tb_rh_sb_escapes(phase, eligible[phase], mitigated[phase], escapes[phase]);
+        all_eligible += eligible[phase];
+        bound = binomial_bound(mitigated[phase] + escapes[phase], q);
+        $display("RH %s %s: %0d sampled demand ACTs, %0d runs ended by a mitigation, %0d escapes, binomial bound %0d",
+                 test_name("rh_escape"), phase == 1 ? "rotating rows" : "one row", eligible[phase],
+                 mitigated[phase], escapes[phase], bound);
+        if (escapes[phase] > bound) begin
+          errors++;
+          $display("ERROR %0d escapes, binomial bound %0d", escapes[phase], bound);
+        end
+        if (eligible[phase] < 1000) begin
+          errors++;
+          $display("ERROR only %0d demand ACTs in sampled sub-banks", eligible[phase]);
+        end
       end
-    end
-    sigma = $sqrt(real'(all_eligible) * p * (1.0 - p));
-    $display("RH %s %0d samples, expected %0.1f +- %0.1f", test_name("rh_escape"),
-             samples_after - samples_before, real'(all_eligible) * p, sigma);
-    if (real'(samples_after - samples_before) > real'(all_eligible) * p + 5.0 * sigma ||
-        real'(samples_after - samples_before) < real'(all_eligible) * p - 5.0 * sigma) begin
-      errors++;
-      $display("ERROR sample count outside five standard deviations of the sampling probability");
-    end
-  endtask
+      sigma = $sqrt(real'(all_eligible) * p * (1.0 - p));
+      $display("RH %s %0d samples, expected %0.1f +- %0.1f", test_name("rh_escape"),
+               samples_after - samples_before, real'(all_eligible) * p, sigma);
+      if (real'(samples_after - samples_before) > real'(all_eligible) * p + 5.0 * sigma ||
+          real'(samples_after - samples_before) < real'(all_eligible) * p - 5.0 * sigma) begin
+        errors++;
+        $display("ERROR sample count outside five standard deviations of the sampling probability");
+      end
+    endtask
+
+  endclass
 
 `include "tb_lh_top_rh_modes.sv"
