@@ -13,9 +13,11 @@ RTL_UNITS :=
 RTL_DEFINES_REDUCED := +define+LH_REDUCED
 
 # testbench build: timing, assertions, random initial state
+# -O1 for the fast-path code only: the __Slow files (constructors, static and initial settle)
+# run once at start-up, so they are compiled without optimization
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -I$(RTLDIR) -Isw -Idv/chk \
-	-CFLAGS "-O1 -I$(CURDIR)/sw -I$(CURDIR)/dv/cmodel"
+	-CFLAGS "-I$(CURDIR)/sw -I$(CURDIR)/dv/cmodel" -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 TESTS :=
 XFAIL_FILE := dv/known_issues.txt
