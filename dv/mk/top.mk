@@ -65,3 +65,6 @@ $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 
 # idle period after traffic, full build only
 $(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))
+
+# the two top-level builds take longest, so make test starts them first
+TESTS := $(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))
