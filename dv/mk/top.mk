@@ -66,5 +66,9 @@ $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 # idle period after traffic, full build only
 $(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))
 
-# the two top-level builds take longest, so make test starts them first
-TESTS := $(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))
+# the two top-level builds take longest, so make test starts them first, and once they are
+# built the modes that simulate longest
+TOP_FIRST := top_smoke top_reduced $(addprefix top_,$(TOP_RH_MODES)) top_pm_attack top_reduced_pm_attack \
+	top_pm_idle top_pm_idle_regs
+TESTS := $(filter $(TOP_FIRST),$(TESTS)) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
+	$(filter-out top_%,$(TESTS))
