@@ -243,6 +243,11 @@ Other known weaknesses and gaps:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- CI takes far longer than the ten minutes aimed at. The top-level testbench,
-  which holds every mode, compiles to one C++ file of about 13 MB that takes
-  about half an hour to compile, and the two builds of it dominate the CI time.
+- CI takes longer than the half hour aimed at. `.ci/run` took 56 minutes on
+  the shared 8-core machine at a load average of about 20 from other work:
+  lint under a minute, `make test` 46 minutes, `make elab` under a minute and
+  `make mutants` 8 minutes. In that run the two top-level builds started 14
+  minutes into `make test`, behind the unit benches, took 20 minutes each and
+  were followed by 12 minutes of top-level simulation. They now start first,
+  followed by the longest top-level modes, which has not been timed in a whole
+  CI run.
