@@ -16,8 +16,8 @@ TOP_VFLAGS := --output-groups 24 --output-split-cfuncs 1000 -Idv/tb
 
 $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 
-# the tracker and chipkill modes are included into the testbench module
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
+# the mode families are included into the testbench module
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_traffic.sv dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
 	dv/tb/tb_lh_top_wait.sv dv/tb/tb_lh_top_ecc.sv dv/tb/tb_lh_top_pm.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
 
 # idle clock gating against the target of 95% gated cycles per group
@@ -65,3 +65,10 @@ $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 
 # idle period after traffic, full build only
 $(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))
+
+# the two top-level builds take longest, so make test starts them first, and once they are
+# built the modes that simulate longest
+TOP_FIRST := top_smoke top_reduced $(addprefix top_,$(TOP_RH_MODES)) top_pm_attack top_reduced_pm_attack \
+	top_pm_idle top_pm_idle_regs
+TESTS := $(filter $(TOP_FIRST),$(TESTS)) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
+	$(filter-out top_%,$(TESTS))
