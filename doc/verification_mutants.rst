@@ -36,18 +36,19 @@ Drawing
 ``scripts/mutants.sh draw UNIT COUNT [TEST]`` draws COUNT lines of
 ``rtl/UNIT*.v`` for the test TEST (the unit name when omitted). Blank lines,
 comments, directives, module headers, parameter and port declarations, net
-declarations without an assignment, loop headers, and ``begin``, ``end`` and
-``endmodule`` lines are never drawn, and neither are lines in an ```ifdef``
-branch that the simulation build does not compile. ``MUTANT_DEFINES`` lists
+declarations without an assignment, loop headers, ``begin``, ``end`` and
+``endmodule`` lines, and statements that only feed nets named ``*_unused`` are
+never drawn, and neither are lines in an ```ifdef`` branch that the simulation
+build does not compile. ``MUTANT_DEFINES`` lists
 the macros to treat as defined (``LH_REDUCED`` for a reduced-build test).
 Module headers are left out because their lines hold constants and move
 whenever a parameter is added.
 
 A line that only feeds a net named ``*_unused`` has no load, so a mutant on it
-cannot be killed. Such lines are outside the drawing, but the script does not
-pass them over yet. Eighteen lines of the current RTL can still be drawn this
-way (the line of m030 is one), so a draw is checked for them by hand before
-the table is committed.
+cannot be killed. The script passes such statements over, with their
+continuation lines. Rows drawn before this rule (m030 is one) stay in the
+table. The rule changes the candidate list, so a later draw of a unit takes
+other lines than an earlier draw would have.
 
 The candidate lines are shuffled by ``shuf`` with a random source made from the
 unit name alone, so a draw can be repeated. Lines are taken in that order. A

@@ -88,6 +88,12 @@ candidates() {
     if (/^\s*module\b/) { $header = 1; }
     if ($header) { $header = 0 if /\)\s*;/ || /^\s*module\s+\w+\s*;/; next; }
     next if /^\s*(parameter|localparam)\b/;
+    # statements that only feed _unused nets have no load
+    if ($unused || /^\s*(?:assign|wire)\b(?:\s*\[[^\]]*\])?\s*(?:\w+_unused|\{\s*\w+_unused(?:\s*,\s*\w+_unused)*\s*\})\s*=/) {
+      ($code = $_) =~ s{//.*}{};
+      $unused = $code !~ /;/;
+      next;
+    }
     next if /\t/ || /^\s*$/ || m{^\s*//} || /^\s*`/;
     next if /^\s*(endmodule|module|generate|endgenerate|begin|end|else|endcase|default)\b[^=]*$/;
     next if /^\s*(input|output|inout)\b/;
@@ -95,7 +101,7 @@ candidates() {
     next if /^\s*for\s*\(/;
     next if /^\s*(reg|wire|integer|genvar|parameter|localparam)\b[^=]*$/;
     print "$ARGV\t$.\n";
-  } continue { if (eof) { close ARGV; @live = (1); @taken = (); $header = 0; }' "$@"
+  } continue { if (eof) { close ARGV; @live = (1); @taken = (); $header = 0; $unused = 0; }' "$@"
 }
 
 next_id() {
