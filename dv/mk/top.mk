@@ -6,7 +6,7 @@ $(eval $(call vtest,ddr5_model,tb_lh_ddr5,$(DDR5_MODEL_SRC) dv/tb/tb_lh_ddr5.sv,
 # top level: one build per configuration, shared by the modes
 TOP_RTL = $(filter-out $(RTLDIR)/lh_top_%,$(wildcard $(RTLDIR)/lh_*.v))
 TOP_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_ecc.c dv/cmodel/lh_cmodel_map.c dv/cmodel/lh_cmodel_ras.c \
-	dv/cmodel/lh_cmodel_rh.c dv/tb/tb_lh_top_cfg.c dv/tb/tb_lh_top_rh.c \
+	dv/cmodel/lh_cmodel_rh.c dv/cmodel/lh_rh_replay.c dv/tb/tb_lh_top_cfg.c dv/tb/tb_lh_top_rh.c \
 	dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv dv/tb/tb_lh_top_axi_if.sv dv/tb/tb_lh_top_pkg.sv \
 	dv/tb/tb_lh_top.sv $(wildcard dv/chk/*.sv) $(TOP_RTL)
 
@@ -22,6 +22,9 @@ $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_r
 
 # idle clock gating against the target of 95% gated cycles per group
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_idle.sv
+
+# benign generators at the reset tracker configuration, their ACTs replayed in the tracker model
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_benign.sv dv/cmodel/lh_rh_replay.h
 
 # vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
 define vtest_shared
@@ -65,3 +68,7 @@ $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 
 # idle period after traffic, full build only
 $(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))
+
+# benign ACTs recorded at the PHY, full build only
+$(foreach k,seq random zipf,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),top_smoke,tb_lh_top,\
+	+mode=rh_benign_acts_$(k) +acts_file=$(BUILD)/top_rh_benign_acts_$(k)/acts.txt)))

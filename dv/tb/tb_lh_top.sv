@@ -673,6 +673,7 @@ module tb_lh_top;
 `include "tb_lh_top_ecc.sv"
 `include "tb_lh_top_pm.sv"
 `include "tb_lh_top_idle.sv"
+`include "tb_lh_top_benign.sv"
 
   // traffic modes
   task automatic run_smoke();
@@ -1361,6 +1362,7 @@ module tb_lh_top;
       "rh_benign_bw": run_rh_benign_bandwidth(1'b0, 80.0);
       "rh_benign_bw_seq": run_rh_benign_bandwidth(1'b1, 80.0);
       "rh_escape": run_rh_escape();
+      "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf": run_rh_benign_acts(mode.substr(15, mode.len() - 1));
       "ecc_fail_stuck": run_ecc_fail(FAULT_STUCK);
       "ecc_fail_random": run_ecc_fail(FAULT_RANDOM);
       "ecc_fail_bits": run_ecc_fail(FAULT_BIT);

@@ -1,0 +1,158 @@
+  // benign generators at the reset tracker configuration, ACTs recorded at the PHY
+  localparam longint BenignSpan = 640000;
+  localparam int BenignHugeLines = 32768;
+  localparam int BenignArrayPages = 128;
+  localparam int BenignPageLines = 64;
+  localparam int BenignHotPages = 65536;
+  localparam int BenignCachedPages = 2048;
+  localparam real BenignSkew = 0.99;
+
+  import "DPI-C" function void tb_benign_acts_reset();
+  import "DPI-C" function void tb_benign_acts_note(input longint cycle, input int sub, input int slot,
+                                                   input longint word);
+  import "DPI-C" function int tb_benign_acts_replay(input string name, input int move_on, input longint span,
+                                                    input string path);
+
+  bit benign_recording;
+  longint benign_start;
+  bit benign_frames[longint];
+
+  // every ACT of the span in either slot, so an ACT out of the row slot is seen too
+  always @(posedge clk)
+    if (benign_recording && rst_n)
+      for (int s = 0; s < SUBCH; s++) begin
+        if (phy_cmd0[s][3:0] == `LH_OP_ACT)
+          tb_benign_acts_note(cycle - benign_start, s, 0, longint'(phy_cmd0[s]));
+        if (phy_cmd1[s][3:0] == `LH_OP_ACT)
+          tb_benign_acts_note(cycle - benign_start, s, 1, longint'(phy_cmd1[s]));
+      end
+
+  // a free frame of the given size in lines, anywhere in the capacity
+  function automatic longint benign_frame(longint lines);
+    longint frame;
+    do frame = {$urandom, $urandom} % (capacity_lines() / lines);
+    while (benign_frames.exists(frame * lines));
+    benign_frames[frame*lines] = 1'b1;
+    return frame * lines;
+  endfunction
+
+  // triad a = b + s c over three arrays of 2 MiB pages, in 1 KiB bursts
+  task automatic triad_stream(int port);
+    longint pages[3][BenignArrayPages];
+    longint n;
+    foreach (pages[a, k]) pages[a][k] = benign_frame(BenignHugeLines);
+    n = 0;
+    while (background_on) begin
+      while (agents[port].read_queue.size() < 8 && agents[port].write_queue.size() < 4) begin
+        longint offset;
+        longint page;
+        offset = (n * 16) % BenignHugeLines;
+        page = (n * 16 / BenignHugeLines) % BenignArrayPages;
+        queue_demand(port, make_burst(1'b0, n % 8, (pages[1][page] + offset) * 64, 16, 6, `LH_BURST_INCR, 0));
+        queue_demand(port, make_burst(1'b0, (n + 4) % 8, (pages[2][page] + offset) * 64, 16, 6,
+                                      `LH_BURST_INCR, 0));
+        queue_demand(port, make_burst(1'b1, n % 8, (pages[0][page] + offset) * 64, 16, 6, `LH_BURST_INCR, 0));
+        n++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // Zipf over 4 KiB pages at random frames; the hottest pages stay in the last-level cache
+  task automatic hot_page_stream(int port);
+    longint pages[BenignHotPages];
+    real cumulative[BenignHotPages];
+    real total;
+    int n;
+    foreach (pages[k]) pages[k] = benign_frame(BenignPageLines);
+    total = 0.0;
+    for (int k = 0; k < BenignHotPages; k++) begin
+      if (k >= BenignCachedPages) total += 1.0 / (real'(k + 1) ** BenignSkew);
+      cumulative[k] = total;
+    end
+    n = 0;
+    while (background_on) begin
+      while (agents[port].read_queue.size() < 16 && agents[port].write_queue.size() < 8) begin
+        real draw;
+        int low;
+        int high;
+        draw = total * (real'($urandom) + 0.5) / 4294967296.0;
+        low = BenignCachedPages;
+        high = BenignHotPages - 1;
+        while (low < high) begin
+          int middle;
+          middle = (low + high) / 2;
+          if (cumulative[middle] < draw) low = middle + 1;
+          else high = middle;
+        end
+        queue_demand(port, make_burst((n % 3) == 2, n % 8, (pages[low] + $urandom % BenignPageLines) * 64, 1, 6,
+                                      `LH_BURST_INCR, 0));
+        n++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // the span after a warm-up of two intervals, then the tracker model over two real windows
+  task automatic run_rh_benign_acts(string kind);
+    string name;
+    string path;
+    longint read_start;
+    longint write_start;
+    longint bytes;
+    real percent;
+    name = {"rh_benign_acts_", kind};
+    if (!$value$plusargs("acts_file=%s", path)) path = "";
+    watchdog = BenignSpan + 200000;
+    rh_watch = 1'b1;
+    tb_benign_acts_reset();
+    background_on = 1'b1;
+    case (kind)
+      "seq":
+      fork
+        triad_stream(0);
+        triad_stream(1);
+        triad_stream(2);
+        triad_stream(3);
+      join_none
+      "random":
+      fork
+        random_stream(0);
+        random_stream(1);
+        random_stream(2);
+        random_stream(3);
+      join_none
+      default:
+      fork
+        hot_page_stream(0);
+        hot_page_stream(1);
+        hot_page_stream(2);
+        hot_page_stream(3);
+      join_none
+    endcase
+    repeat (2 * T_REFI_RESET) @(negedge clk);
+
+    read_start = 0;
+    write_start = 0;
+    foreach (agents[p]) begin
+      read_start += agents[p].read_bytes;
+      write_start += agents[p].write_bytes;
+    end
+    benign_start = cycle;
+    benign_recording = 1'b1;
+    repeat (BenignSpan) @(negedge clk);
+    benign_recording = 1'b0;
+    bytes = -read_start - write_start;
+    foreach (agents[p]) bytes += agents[p].read_bytes + agents[p].write_bytes;
+    percent = 100.0 * real'(bytes) / real'(BenignSpan * (REDUCED ? 64 : 128));
+    $display("RH %s: %0d bytes in %0d cycles, %0.1f%% of peak", test_name(name), bytes, BenignSpan, percent);
+    stop_background(100000);
+
+    rh_report(name);
+    if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0 || rh_to_heavy != 0) begin
+      errors++;
+      $display("ERROR the block did tracker work at the reset configuration: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs, %0d entries into HEAVY",
+               foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
+    end
+    errors += tb_benign_acts_replay(test_name(name), kind != "zipf", BenignSpan, path);
+  endtask
