@@ -38,7 +38,7 @@ static void add(const lh_rh_replay_act_t *act)
 {
   if (act_count == act_room) {
     act_room = act_room ? 2 * act_room : 65536;
-    acts = realloc(acts, act_room * sizeof(*acts));
+    acts = (lh_rh_replay_act_t *)realloc(acts, act_room * sizeof(*acts));
     if (!acts) {
       printf("ERROR: out of memory for %zu ACTs\n", act_room);
       exit(1);
@@ -145,9 +145,9 @@ static unsigned subbank_of(const lh_rh_replay_act_t *act, unsigned row)
 static int recording_figures(const char *name, int64_t span, uint32_t *row_acts)
 {
   int64_t subbank_acts[SUBCH * LH_RH_SUBBANKS];
-  int64_t *last = calloc(ROW_SLOTS, sizeof(int64_t));
-  int64_t *gap_sum = calloc(ROW_SLOTS, sizeof(int64_t));
-  int64_t *gap_least = calloc(ROW_SLOTS, sizeof(int64_t));
+  int64_t *last = (int64_t *)calloc(ROW_SLOTS, sizeof(int64_t));
+  int64_t *gap_sum = (int64_t *)calloc(ROW_SLOTS, sizeof(int64_t));
+  int64_t *gap_least = (int64_t *)calloc(ROW_SLOTS, sizeof(int64_t));
   size_t hot[HOT_ROWS];
   int64_t most_subbank = 0;
   double scale = (double)WINDOW / (double)span;
@@ -269,7 +269,7 @@ int lh_rh_replay_run(const char *name, int move_on, int64_t span)
     return 1;
   }
   memset(&run, 0, sizeof(run));
-  run.row_acts = calloc(ROW_SLOTS, sizeof(uint32_t));
+  run.row_acts = (uint32_t *)calloc(ROW_SLOTS, sizeof(uint32_t));
   if (!run.row_acts) {
     printf("ERROR: out of memory\n");
     return 1;
