@@ -43,3 +43,13 @@ $(eval $(call rh_mode,lh_rh_cfg,+mode=cfg +seed=57))
 $(eval $(call rh_mode,lh_rh_parity,+mode=parity +seed=58))
 $(eval $(call rh_mode,lh_rh_reset,+mode=reset +seed=59))
 $(eval $(call vtest,lh_rh_reduced,tb_lh_rh,$(RH_SRC),+mode=random +seed=60,$(RH_FLAGS) +define+LH_REDUCED))
+
+# a recording of the top_rh_benign_acts_* modes replayed again, outside CI:
+# make benign-replay ACTS=build/top_rh_benign_acts_seq/acts.txt MOVE_ON=0
+$(BUILD)/benign_replay/lh_rh_replay: dv/cmodel/lh_rh_replay_main.c dv/cmodel/lh_rh_replay.c $(RH_MODEL) \
+		dv/cmodel/lh_rh_replay.h dv/cmodel/lh_cmodel_rh.h sw/lh_regs.h
+	@mkdir -p $(BUILD)/benign_replay
+	@$(CC) -O2 -Wall -Wextra -Isw -Idv/cmodel -o $@ dv/cmodel/lh_rh_replay_main.c dv/cmodel/lh_rh_replay.c $(RH_MODEL)
+.PHONY: benign-replay
+benign-replay: $(BUILD)/benign_replay/lh_rh_replay
+	$< $(ACTS) $(or $(MOVE_ON),1)
