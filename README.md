@@ -125,6 +125,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | the same with 16-line sequential bursts on the benign port | 80% | 50.2% with metering off, 26.4% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | not met, see known issues | `make test-top_rh_benign` |
+| the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 280, 15 and 128, of one sub-bank 34,328, 31,901 and 33,788; highest S 1,324, 1,275 and 1,351 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 97.4%, tracker 100%, ECC 100% in both subchannels; 0 | `make test-top_pm_idle` |
 | the same at the reset idle times (PM_SR_IDLE 16,384), from the `PM_OFF_` counters | 95% each | scheduler 91.4% (not met), queue, tracker and ECC 100% | `make test-top_pm_idle_regs` |
 | patrol scrub pass at ROW_BITS 12, reduced build, interval 4 | every line once, at least N times the interval | 4,194,304 lines in 16,777,280 cycles, one pass event | `make test-lh_scrub` |
@@ -190,6 +191,15 @@ reason, and CI reports them as skipped. At the time of writing:
   rule to its short window, triggers mitigation as the model predicts, and
   then `lh_mit_chk` sees a bank wait longer than one victim term of the
   mitigation bound.
+- The block's own ACTs under the generators of `top_rh_benign_acts_*` (a
+  triad over 2 MiB pages, uniform random, Zipf over 4 KiB pages behind a
+  32 MiB cache) give no trigger and no HEAVY at the reset T and L over two
+  32 ms windows. These generators differ from those of `lh_rh_benign` (16 MiB
+  regions read again and again, 512 hot lines per port), which have not been
+  run at the top level at the reset T and L. Under them the block issues 1.06
+  to 1.09 ACTs per line moved, and up to 152 ACTs in 640,000 cycles of a triad
+  row whose 128 lines are each read once, so some rows are closed before their
+  column command. The cause has not been looked for.
 - The mitigation bound is argued from the request order among banks, not
   proved with the real arbitration. The argument does not charge the PRE of a
   bank that passes another, and `top_rh_benign` above breaks the bound once.
