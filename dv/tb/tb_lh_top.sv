@@ -673,6 +673,7 @@ module tb_lh_top;
 `include "tb_lh_top_ecc.sv"
 `include "tb_lh_top_pm.sv"
 `include "tb_lh_top_idle.sv"
+`include "tb_lh_top_benign.sv"
 
   // random traffic, also the lead-in of the reset and idle modes
   task automatic run_random(int bursts);
@@ -743,6 +744,7 @@ module tb_lh_top;
     ecc_modes ecc;
     pm_modes pm;
     idle_modes idle;
+    benign_modes benign;
     errors = 0;
     cycle = 0;
     checking = 1'b0;
@@ -773,6 +775,7 @@ module tb_lh_top;
     ecc = new();
     pm = new();
     idle = new();
+    benign = new();
 
     refi = T_REFI_RESET;
     refi2 = T_REFI2_RESET;
@@ -813,6 +816,8 @@ module tb_lh_top;
       "rh_benign_bw": rh.run_rh_benign_bandwidth(1'b0, 80.0);
       "rh_benign_bw_seq": rh.run_rh_benign_bandwidth(1'b1, 80.0);
       "rh_escape": rh.run_rh_escape();
+      "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf":
+      benign.run_rh_benign_acts(mode.substr(15, mode.len() - 1));
       "ecc_fail_stuck": ecc.run_ecc_fail(FAULT_STUCK);
       "ecc_fail_random": ecc.run_ecc_fail(FAULT_RANDOM);
       "ecc_fail_bits": ecc.run_ecc_fail(FAULT_BIT);
