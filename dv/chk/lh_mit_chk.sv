@@ -31,6 +31,10 @@ module lh_mit_chk #(
     input logic                  trig_widen,
     input logic [   BANKS*3-1:0] queue_count,
     input logic [BANKS*`LH_ROW_W-1:0] head_row,
+    input logic [     BANKS-1:0] act_allowed,
+    input logic [     BANKS-1:0] bank_open,
+    input logic [     BANKS-1:0] head_ready,
+    input logic                  mit_valid,
     input logic                  mit_idle
 );
 
@@ -94,6 +98,49 @@ module lh_mit_chk #(
     end
   end
   assign busy_banks = $countones(bank_busy);
+
+  // row slot history, printed when a bank overruns its victim term
+  localparam int HISTORY = 192;
+  logic [3:0] hist_op[HISTORY];
+  logic [BANK_IDX_W-1:0] hist_bank[HISTORY];
+  logic hist_mit[HISTORY];
+  logic [BANKS-1:0] hist_allowed[HISTORY];
+  logic [BANKS-1:0] hist_ready[HISTORY];
+  logic [BANKS-1:0] hist_busy[HISTORY];
+  logic [BANKS-1:0] hist_open[HISTORY];
+  logic [RANKS-1:0] hist_urgent[HISTORY];
+  logic hist_offer[HISTORY];
+  int hist_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hist_head <= 0;
+    end else begin
+      hist_op[hist_head] <= row_op;
+      hist_bank[hist_head] <= row_bank;
+      hist_mit[hist_head] <= cmd0_mit;
+      hist_allowed[hist_head] <= act_allowed;
+      hist_ready[hist_head] <= head_ready;
+      hist_busy[hist_head] <= bank_busy;
+      hist_open[hist_head] <= bank_open;
+      hist_urgent[hist_head] <= ref_urgent;
+      hist_offer[hist_head] <= mit_valid;
+      hist_head <= (hist_head + 1) % HISTORY;
+    end
+  end
+
+  function automatic void dump_history(int bank, longint from);
+    for (int i = 0; i < HISTORY; i++) begin
+      int k = (hist_head + i) % HISTORY;
+      longint at = now - HISTORY + i;
+      if (at < from - 4) continue;
+      $display("  %0d op %0d bank %0d%s | bank %0d allowed %0b ready %0b open %0b | busy %0d allowed %0d ready %0d open-busy %0d urgent %b offer %0b",
+               at, hist_op[k], hist_bank[k], hist_mit[k] ? " mit" : "", bank, hist_allowed[k][bank],
+               hist_ready[k][bank], hist_open[k][bank], $countones(hist_busy[k]),
+               $countones(hist_allowed[k] & hist_busy[k]), $countones(hist_allowed[k] & hist_ready[k]),
+               $countones(hist_open[k] & hist_busy[k]), hist_urgent[k], hist_offer[k]);
+    end
+  endfunction
   initial begin
     worst_time = 0;
     worst_bound = 0;
@@ -323,8 +370,11 @@ module lh_mit_chk #(
 
     // one victim term between mitigation ACTs while the queue holds an entry, and the
     // closing term as well before the first one
+    // N_MIT is the largest number of busy banks since the gap began, as in the bound
     longint last_event;
     longint gap_refreshes;
+    int gap_busy;
+    int gap_busy_now;
     logic gap_first;
     logic gap_late;
 
@@ -332,21 +382,29 @@ module lh_mit_chk #(
       if (!rst_n || mit_act || (count == 3'd0)) begin
         last_event <= cycle;
         gap_refreshes <= 0;
+        gap_busy <= busy_banks;
         gap_first <= !rst_n || (count == 3'd0);
-      end else if (rank_refresh) begin
-        gap_refreshes <= gap_refreshes + 1;
+      end else begin
+        if (rank_refresh) gap_refreshes <= gap_refreshes + 1;
+        gap_busy <= gap_busy_now;
       end
     end
 
     always_comb begin
+      gap_busy_now = (busy_banks > gap_busy) ? busy_banks : gap_busy;
       gap_late = (count != 3'd0) &&
-          (cycle - last_event > mit_bound(1, busy_banks, gap_refreshes) -
+          (cycle - last_event > mit_bound(1, gap_busy_now, gap_refreshes) -
            (gap_first ? 0 : 8 + longint'(cfg_t_wr) + longint'(cfg_t_rp)));
     end
 
     a_victim_gap :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !gap_late)
-    else $error("lh_mit_chk: bank %0d waits past one victim term for its next mitigation ACT", b);
+    else begin
+      $display("lh_mit_chk: bank %0d gap from %0d (first %0b), %0d refreshes, %0d busy banks at most", b,
+               now - (cycle - last_event), gap_first, gap_refreshes, gap_busy_now);
+      dump_history(b, now - (cycle - last_event));
+      $error("lh_mit_chk: bank %0d waits past one victim term for its next mitigation ACT", b);
+    end
 
     a_complete_in_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !retire_late)
@@ -451,5 +509,9 @@ bind lh_subch lh_mit_chk u_lh_mit_chk (
     .trig_widen(trig_widen),
     .queue_count(u_mit.queue_count),
     .head_row(u_mit.head_row),
+    .act_allowed(u_mit.act_allowed),
+    .bank_open(u_mit.bank_open),
+    .head_ready(u_mit.head_ready),
+    .mit_valid(u_mit.mit_valid),
     .mit_idle(mit_idle)
 );
