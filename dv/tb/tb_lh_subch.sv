@@ -101,6 +101,8 @@ module tb_lh_subch;
   logic [1:0] cfg_page_policy;
   logic [15:0] cfg_page_idle_close;
   logic [1:0] rate;
+  logic [12:0] rh_t;
+  logic [12:0] rh_l;
 
   // port side
   logic [PORTS-1:0] rd_voq_valid;
@@ -177,8 +179,8 @@ module tb_lh_subch;
       .rate(rate),
       .cfg_map_row_bits(5'd16),
       .cfg_rh_radius(2'd1),
-      .cfg_rh_t(13'd2048),
-      .cfg_rh_l(13'd512),
+      .cfg_rh_t(rh_t),
+      .cfg_rh_l(rh_l),
       .cfg_rh_prob(16'h0800),
       .cfg_rh_seed(32'h2545_F491),
       .cfg_rh_window(16'd8192),
@@ -1448,6 +1450,33 @@ module tb_lh_subch;
     if (phy_err_count != 3) fail($sformatf("%0d PHY read errors reported, 3 injected", phy_err_count));
   endtask
 
+  // every bank of rank 0 alternates two rows under closed page at a threshold of 16, and
+  // T_FAW of 64 makes the four-activate window, not T_RRD_S, set the pace of the ACTs. Banks
+  // retire while others wait a whole window for their next mitigation ACT.
+  task automatic mode_mit_faw();
+    int banks;
+    banks = BGS * 4;
+    ports_done = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      fork
+        automatic int port = p;
+        begin
+          for (int i = 0; i < 600; i++) begin
+            int n;
+            int k;
+            wait_room(port, 4);
+            n = i * PORTS + port;
+            k = n % banks;
+            void'(add_read(port, make_addr(0, k % BGS, k / BGS, 64 + 4 * ((n / banks) % 2), n % 128), 0));
+          end
+          ports_done++;
+        end
+      join_none
+    end
+    while (ports_done < PORTS) tick();
+    drain("mit_faw", 40000);
+  endtask
+
   // configuration of the test configuration's register reset values
   task automatic config_defaults();
     cfg_t_rcd = 8'd5;
@@ -1485,6 +1514,8 @@ module tb_lh_subch;
     cfg_page_policy = 2'd0;
     cfg_page_idle_close = 16'd64;
     rate = 2'd0;
+    rh_t = 13'd2048;
+    rh_l = 13'd512;
   endtask
 
   task automatic config_refresh(bit fgr, bit sb_en, int postpone, int pullin, int refi, int refi2,
@@ -1552,6 +1583,12 @@ module tb_lh_subch;
       "ref_ab": config_refresh(0, 0, 1, 1, 320, 624, 0);
       "ref_sb": config_refresh(1, 1, 2, 2, 1248, 624, 1);
       "ref_idle": config_refresh(0, 0, 1, 3, 320, 624, 0);
+      "mit_faw": begin
+        cfg_page_policy = 2'd2;
+        cfg_t_faw = 8'd64;
+        rh_t = 13'd16;
+        rh_l = 13'd8;
+      end
       "act_rate": begin
         config_refresh(1, 1, 4, 4, 65535, 65535, 0);
         cfg_page_policy = 2'd2;
@@ -1588,6 +1625,7 @@ module tb_lh_subch;
       "phy_err": mode_phy_err();
       "act_rate": mode_act_rate();
       "scrub": mode_scrub();
+      "mit_faw": mode_mit_faw();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
