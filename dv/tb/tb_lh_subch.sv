@@ -1477,6 +1477,33 @@ module tb_lh_subch;
     drain("mit_faw", 40000);
   endtask
 
+  // ports 0 to 2 keep rank 0 busy with row misses to bank indices 1 to 3 under closed page,
+  // and port 3 hammers two rows of bank group 0, bank 0 at a threshold of 16. A same-bank
+  // refresh of index 0 that reaches its bound must still issue, and the mitigation of bank 0
+  // must keep to its bound around it.
+  task automatic mode_ref_busy_rank();
+    ports_done = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      fork
+        automatic int port = p;
+        begin
+          for (int i = 0; i < 1500; i++) begin
+            int n;
+            wait_room(port, 4);
+            n = i * (PORTS - 1) + port;
+            if (port == PORTS - 1)
+              void'(add_read(port, make_addr(0, 0, 0, 64 + 4 * (i % 2), i % 128), 0));
+            else
+              void'(add_read(port, make_addr(0, n % BGS, 1 + (n / BGS) % 3, 200 + (n / (3 * BGS)) % 64, n % 128), 0));
+          end
+          ports_done++;
+        end
+      join_none
+    end
+    while (ports_done < PORTS) tick();
+    drain("ref_busy_rank", 40000);
+  endtask
+
   // configuration of the test configuration's register reset values
   task automatic config_defaults();
     cfg_t_rcd = 8'd5;
@@ -1589,6 +1616,11 @@ module tb_lh_subch;
         rh_t = 13'd16;
         rh_l = 13'd8;
       end
+      "ref_busy_rank": begin
+        cfg_page_policy = 2'd2;
+        rh_t = 13'd16;
+        rh_l = 13'd8;
+      end
       "act_rate": begin
         config_refresh(1, 1, 4, 4, 65535, 65535, 0);
         cfg_page_policy = 2'd2;
@@ -1626,6 +1658,7 @@ module tb_lh_subch;
       "act_rate": mode_act_rate();
       "scrub": mode_scrub();
       "mit_faw": mode_mit_faw();
+      "ref_busy_rank": mode_ref_busy_rank();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
