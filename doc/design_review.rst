@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. They worked concrete cases
 through it and reported the faults that they could show. A second reading of
-the plan added the cases numbered R1 to R6. Each row gives the failing case,
-its severity, the fix, and the test or run that covers it. A test named in a
+the plan added the cases numbered R1 to R6, and case 13 was found in
+simulation of the built design. Each row gives the failing case, its
+severity, the fix, and the test or run that covers it. A test named in a
 row that is marked planned belongs to a unit that is not built yet, and the
 rule it checks is already in the specification. A test marked failing is in
 the known-issues list.
@@ -115,6 +116,21 @@ the known-issues list.
        can issue while reads wait. In write mode a read takes the column slot
        while no write has its row open.
      - ``subch_wm_exit``
+   * - 13
+     - A same-bank refresh at its postponement bound holds the banks of its
+       index, and row commands to the other banks of the rank fill the row
+       slot. REFSB readiness is masked after every row command to the rank,
+       which most likely keeps the refresh from issuing, and a held bank with
+       mitigation work waits past one victim term of B_MIT (``top_rh_benign``, bank 20 of
+       subchannel 1). Separately, ``lh_mit_chk`` took N_MIT from the cycle it
+       checked, so banks that retired during a wait shrank the allowed time.
+     - missed bound, late refresh; false failure
+     - Open for the refresh: REFSB readiness should be masked only by row
+       commands to its own bank index or to the whole rank. The per-victim
+       check now takes N_MIT as the most banks with mitigation work since the
+       last mitigation ACT, as the bound defines it.
+     - ``subch_ref_busy_rank`` (failing), ``subch_mit_faw``,
+       ``top_rh_benign`` (failing)
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The

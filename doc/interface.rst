@@ -935,6 +935,17 @@ reason why it is not a proof. With round-robin order the bound did not follow
 at all, because a bank that ``T_RRD_L`` or ``T_FAW`` held back at its turn
 could be passed by every other bank again.
 
+The argument is weakest when ``T_FAW`` is long against ``T_RRD_S``. Banks of
+one rank that all wait for mitigation ACTs then take them at four per
+``T_FAW``, and a bank behind k others of its rank waits about
+(k + 1) · ``T_FAW`` / 4 cycles. That exceeds one victim term once
+``T_FAW`` / 4 is larger than 2 + ``T_RRD_S`` + ``T_RRD_L`` and k is large
+enough to use up the slack of the own-timing terms. With ``T_FAW`` 64 and the
+other timing at its reset values, 11 banks of one rank with mitigation work at
+once are enough. A bank of the other rank can also pass X again every
+``T_RC`` while X waits, and each pass puts one more PRE ahead of X. Neither
+case has been seen in simulation, and no corrected bound is given yet.
+
 Choosing T and L
 ~~~~~~~~~~~~~~~~
 
