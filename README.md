@@ -187,12 +187,20 @@ reason, and CI reports them as skipped. At the time of writing:
   The model's sequential stream opens a row many times per window (up to 1,303
   ACTs of one row), so its page behaviour may not match the block's, which
   has not been checked. `top_rh_benign`, which now scales T and L by the same
-  rule to its short window, triggers mitigation as the model predicts, and
-  then `lh_mit_chk` sees a bank wait longer than one victim term of the
-  mitigation bound.
+  rule to its short window, triggers mitigation as the model predicts.
+- A same-bank refresh at its postponement bound can wait for more than 100
+  cycles while row commands to the other bank indices of its rank fill the
+  row slot, most likely because REFSB readiness is masked after every row
+  command to the rank. A bank with mitigation work that the refresh holds then
+  waits past one victim term of the mitigation bound (`top_rh_benign` at the
+  reset timing, `make test-subch_ref_busy_rank`). The per-victim check of
+  `lh_mit_chk` used to take N_MIT from the cycle it checked and fired when
+  banks retired during a wait (`make test-subch_mit_faw` covers it now).
 - The mitigation bound is argued from the request order among banks, not
   proved with the real arbitration. The argument does not charge the PRE of a
-  bank that passes another, and `top_rh_benign` above breaks the bound once.
+  bank that passes another, and by reasoning it fails with a long `T_FAW`
+  (64 at the reset values of the other timing) and 11 or more banks of one
+  rank with mitigation work. That case has not been run.
 - `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
   with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
   sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
