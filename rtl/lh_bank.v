@@ -74,6 +74,8 @@ module lh_bank #(
   wire row_refab = (row_op == `LH_OP_REFAB);
   wire row_refsb = (row_op == `LH_OP_REFSB);
   wire row_any = (row_op != `LH_OP_NOP);
+  wire row_bank_cmd = row_act | row_pre;
+  wire [3:0] row_index_onehot = 4'b0001 << row_bank;
   wire row_rank_wide = row_preab | row_refab | row_refsb;
   wire col_rd = (col_op == `LH_OP_RD) | (col_op == `LH_OP_RDA);
   wire col_wr = (col_op == `LH_OP_WR) | (col_op == `LH_OP_WRA);
@@ -502,7 +504,10 @@ module lh_bank #(
 
       assign preab_ok[r] = preab_reg & ~(row_any & row_hit) & ~(col_any & col_hit);
       assign refab_ok[r] = refab_reg & ~(row_any & row_hit) & ~(col_any & col_hit);
-      assign refsb_ok[r*4+:4] = refsb_reg & {4{~(row_any & row_hit)}};
+      // an ACT or PRE in the issue register touches only its own bank index, so it masks only
+      // that index, and refreshes of the other indices are not held off by a busy row slot
+      assign refsb_ok[r*4+:4] = refsb_reg & ~({4{row_any & row_hit & ~row_bank_cmd}} |
+                                              ({4{row_hit & row_bank_cmd}} & row_index_onehot));
     end
   endgenerate
 
