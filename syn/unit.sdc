@@ -17,6 +17,16 @@ set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 set_input_delay -clock clk -max [expr {$in_share * $clk_period}] $inputs
 set_input_delay -clock clk -min 60 $inputs
+
+# Every cfg_ port of every unit is wired straight from an lh_csr, lh_csr_rh,
+# lh_csr_pm or lh_csr_ras flop, so it arrives at the clock-to-output delay of
+# a flop instead of the 30% share. 150 ps is the slow-corner delay of
+# DFFHQNx1 into 11.5 fF. The ports stay timed.
+set cfg_inputs [get_ports -quiet cfg_*]
+if {[llength $cfg_inputs] > 0} {
+  set_input_delay -clock clk -max 150 $cfg_inputs
+}
+
 set_output_delay -clock clk -max [expr {$out_share * $clk_period}] $outputs
 set_output_delay -clock clk -min -20 $outputs
 
