@@ -9,29 +9,39 @@ module lh_sched_pick #(
     output wire                    found
 );
 
-  // each level narrows the set to its preferred entries when it has any
-  reg [DEPTH-1:0] narrowed;
-  reg [DEPTH-1:0] preferred;
-  reg [DEPTH-1:0] oldest;
+  // The preferred entries of each level win over the others, the first level most, and the
+  // oldest entry breaks a tie. Each pair of entries is ordered from the prefer bits and the age
+  // matrix alone, so the candidate bits, which carry the late bank readiness, only enter the
+  // final AND-OR.
+  wire [DEPTH*DEPTH-1:0] beaten;
 
-  integer level;
-  integer i;
+  genvar i;
+  genvar j;
+  genvar level;
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_row
+      assign beaten[i*DEPTH+i] = 1'b0;
+      for (j = i + 1; j < DEPTH; j = j + 1) begin : g_column
+        wire [LEVELS:0] ahead;
 
-  always @* begin
-    narrowed = candidate;
-    for (level = 0; level < LEVELS; level = level + 1) begin
-      preferred = narrowed & prefer[level*DEPTH+:DEPTH];
-      if (|preferred) begin
-        narrowed = preferred;
+        // j ahead of i
+        assign ahead[LEVELS] = older[i*DEPTH+j];
+        for (level = LEVELS - 1; level >= 0; level = level - 1) begin : g_level
+          wire prefer_i = prefer[level*DEPTH+i];
+          wire prefer_j = prefer[level*DEPTH+j];
+          assign ahead[level] = (prefer_i == prefer_j) ? ahead[level+1] : prefer_j;
+        end
+
+        assign beaten[i*DEPTH+j] = ahead[0];
+        assign beaten[j*DEPTH+i] = ~ahead[0];
       end
     end
 
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      oldest[i] = narrowed[i] & ~|(narrowed & older[i*DEPTH+:DEPTH]);
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_winner
+      assign winner[i] = candidate[i] & ~|(candidate & beaten[i*DEPTH+:DEPTH]);
     end
-  end
+  endgenerate
 
-  assign winner = oldest;
   assign found = |candidate;
 
 endmodule
