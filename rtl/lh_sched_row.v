@@ -299,28 +299,43 @@ module lh_sched_row #(
   // an entry subtract. The count includes the entry of the CAS in cmd1 until the next cycle.
   // A write dropped after an uncorrectable merge read is not subtracted, which keeps the bank's
   // count high until its next close.
+  // Insertions are added a cycle late from registered hit bits, and every reader adds the bits,
+  // to keep the insertion path short. The bits are dropped at an ACT, whose hits already count
+  // the entry inserted the cycle before. An insertion in the cycle of a close is never a hit,
+  // because its row-hit test sees the close in the issue register.
   reg [COUNT_W-1:0] hit_count_reg[0:BANKS-1];
   reg [COUNT_W-1:0] hit_count_next[0:BANKS-1];
+  reg [BANKS-1:0] rd_insert_hit_reg;
+  reg [BANKS-1:0] wr_insert_hit_reg;
+  reg [BANKS-1:0] rd_insert_hit;
+  reg [BANKS-1:0] wr_insert_hit;
   reg [BANKS-1:0] hit_two;
   reg [BANKS-1:0] hit_three;
   reg [BANKS-1:0] count_clear;
   reg [COUNT_W-1:0] act_hits;
   reg [COUNT_W-1:0] insert_hits;
+  reg [1:0] pending;
 
   always @* begin
     act_hits = {{(COUNT_W - `LH_RQ_IDX_W - 1) {1'b0}}, rq_act_hits} +
         {{(COUNT_W - `LH_WQ_IDX_W - 1) {1'b0}}, wq_act_hits};
     for (b = 0; b < BANKS; b = b + 1) begin
       r = b / `LH_BANKS;
-      hit_two[b] = (hit_count_reg[b] >= 2);
-      hit_three[b] = (hit_count_reg[b] >= 3);
+      rd_insert_hit[b] = rq_insert & rq_insert_hit & (rq_insert_bank == b[BANK_IDX_W-1:0]);
+      wr_insert_hit[b] = wq_insert & wq_insert_hit & (wq_insert_bank == b[BANK_IDX_W-1:0]);
+
+      // count with the insertions of the previous cycle
+      pending = {1'b0, rd_insert_hit_reg[b]} + {1'b0, wr_insert_hit_reg[b]};
+      hit_two[b] = (hit_count_reg[b] >= 2) || (hit_count_reg[b] >= 1 && pending != 2'd0) || (pending == 2'd2);
+      hit_three[b] = (hit_count_reg[b] >= 3) || (hit_count_reg[b] >= 2 && pending != 2'd0) ||
+          (hit_count_reg[b] >= 1 && pending == 2'd2);
+
       count_clear[b] = (row_pre & row_to_bank[b]) | (row_preab & row_rank == r[0]) | (col_ap & col_to_bank[b]);
-      insert_hits = {{(COUNT_W - 1) {1'b0}}, rq_insert & rq_insert_hit & (rq_insert_bank == b[BANK_IDX_W-1:0])} +
-          {{(COUNT_W - 1) {1'b0}}, wq_insert & wq_insert_hit & (wq_insert_bank == b[BANK_IDX_W-1:0])};
+      insert_hits = {{(COUNT_W - 2) {1'b0}}, pending};
       if (count_clear[b]) begin
         hit_count_next[b] = {COUNT_W{1'b0}};
       end else if (row_act && row_to_bank[b]) begin
-        hit_count_next[b] = act_hits + insert_hits;
+        hit_count_next[b] = act_hits;
       end else begin
         hit_count_next[b] = hit_count_reg[b] + insert_hits - {{(COUNT_W - 1) {1'b0}}, col_take & col_to_bank[b]};
       end
@@ -328,6 +343,13 @@ module lh_sched_row #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_insert_hit_reg <= {BANKS{1'b0}};
+      wr_insert_hit_reg <= {BANKS{1'b0}};
+    end else begin
+      rd_insert_hit_reg <= rd_insert_hit;
+      wr_insert_hit_reg <= wr_insert_hit;
+    end
     for (b = 0; b < BANKS; b = b + 1) begin
       if (!rst_n) begin
         hit_count_reg[b] <= {COUNT_W{1'b0}};
