@@ -289,6 +289,22 @@ When a read and a write are both past the age cap, the modes alternate in runs
 of at most ``RANK_RUN`` CAS commands. The column picker stays on one rank while
 it has ready CAS commands, and switches after ``RANK_RUN`` commands.
 
+Every picker (read CAS, read ACT, write CAS, merge read, write ACT) chooses in
+one cycle from the registered queue state to the issue register. The
+priority levels above are prefer bits of each entry, and the winner is the
+oldest of the candidates with the highest prefer vector, compared level by
+level. ``lh_sched_pick`` orders every pair of entries from their prefer bits
+and the age matrix, which are registered or formed from registers, and an
+entry wins when it is a candidate and no other candidate is ahead of it. The
+candidate bits carry the bank readiness of ``lh_bank`` with the closing bits,
+mitigation and rank masks, so the late inputs pass only one AND and one
+OR across the queue before the winner's fields are selected.
+
+The preferred rank and the end of a mode run are registered. Both compares with
+``RANK_RUN`` are made for every next value of the runs, and the pick only
+selects among the results, so a write of ``RANK_RUN`` takes effect one cycle
+later than the other scheduler registers.
+
 Row pick
 ~~~~~~~~
 
@@ -327,14 +343,21 @@ event                                  count of the bank
 PRE, PREAB of its rank, RDA or WRA     zero
 ACT                                    entries whose row it opens, plus an
                                        insertion of that cycle that hits
-insertion of a row hit                 one more for each queue
+insertion of a row hit                 one more for each queue, a cycle
+                                       after the insertion
 RD, RDA, WR or WRA that removed its    one less, a cycle after the pick
 entry (not a merge read)
 =====================================  ==========================================
 
-The count therefore still includes the entry of the CAS in ``cmd1``, and the
-bank is kept open when the count is two or more, or three or more while
-``cmd1`` holds a CAS that removed an entry of the bank. A write dropped
+The row-hit bits of the two insertions are registered per bank before they
+are added, so that the count register is not at the end of the insertion
+path. Every reader adds the registered bits to the count. An ACT drops them,
+because its hits already include the entry inserted in the cycle before, and
+an insertion is never a hit in the cycle of a close of its bank. The sum
+therefore equals a count that takes the insertions at once. It still includes
+the entry of the CAS in ``cmd1``, and the bank is kept open when the sum is
+two or more, or three or more while ``cmd1`` holds a CAS that removed an
+entry of the bank. A write dropped
 after an uncorrectable merge read is not subtracted, so the count of its bank
 stays one high until the bank closes, which only keeps the page open longer.
 
@@ -373,6 +396,8 @@ dependency release          64 x 2 and 32 x 2    rules 2 and 3 (release by CAS o
 urgency chain               32 index decoders    rule 2 (urgency of older writes
                                                  of the line)
 age counters                96 of 16 bits        age cap
+pick precedence             2 x 2,016 and        the five picks, with readiness
+                            3 x 496 pair orders  only in their last AND-OR
 ==========================  ===================  =================================
 
 The read queue has an age matrix of 64 entries and the write queue one of 32.
@@ -1434,9 +1459,12 @@ cost grows with the bank count of the build.
 
 ``make synth-unit`` also times the unit at the slow corner (WC) at 3,125 ps
 under ``syn/unit.sdc``, which gives every input and every output 30% of the
-period. The figures below are from netlists mapped with the ABC area script,
-before placement and without wires, so they are pessimistic for logic depth
-and optimistic for wire delay.
+period. The ``cfg_`` ports are the exception. Each is wired straight from a
+flop of a register unit, so they arrive 150 ps after the clock, the
+clock-to-output delay of a DFFHQNx1 at the slow corner, and stay timed. The
+figures below are from netlists mapped with the ABC area script, before
+placement and without wires, so they are pessimistic for logic depth and
+optimistic for wire delay.
 
 =========  =======  ===========  =====================================
 unit       cells    worst slack  worst path
@@ -1449,7 +1477,42 @@ lh_ref     1,041    +912.5 ps    ``cfg_ref_pullin`` to ``ref_pull_ok``
 lh_map     679      +1,709.0 ps  ``cfg_row_bits`` to a parity flop
 lh_axi     92,546   +898.7 ps    ``cfg_throttle_interval`` to
                                  ``map_valid``
+lh_mit     128,438  +217.4 ps    ``trig_bank`` to ``mit_cmd``
+lh_bank    35,213   +419.6 ps    ``cmd0`` to ``act_ok``
+lh_sched   320,416  -453.8 ps    ``run`` to ``scrub_wr_ready``
 =========  =======  ===========  =====================================
 
 The lh_axi row was timed before its area changes, and lh_csr before the power
-registers. lh_sched, lh_mit and lh_bank have not been timed.
+registers. Every row but lh_sched was timed with all inputs at 30% of the
+period, so a path from a ``cfg_`` port is shorter under the present
+constraints. lh_sched failed in these groups with the pickers that narrowed
+the candidates level by level (238,907 cells). The second column is after the
+changes of `Column pick and write mode`_ and `Row pick`_. The pair orders
+of the five pickers take 108,182 of the 320,416 cells.
+
+=============================================  ===================  ===================
+failing group (start to end)                   before               after
+=============================================  ===================  ===================
+``cfg_rank_run`` to ``u_col.rank_run_reg``     -1,078.8 ps, 8 ends  met
+``cfg_rank_run`` to ``cmd1``                   -1,073.4 ps, 16      met
+``cfg_rank_run`` to ``u_col.mode_run_reg``     -1,064.8 ps, 8       met
+``cfg_rank_run`` to ``u_col.last_group``       -974.5 ps, 4         met
+``cfg_rank_run`` to ``u_col.stall_reg``        -952.8 ps, 5         met
+``cfg_rank_run`` to ``u_col.rank_reg``         -952.6 ps, 1         met
+``cfg_rank_run`` to ``rd_tag``                 -942.7 ps, 9         met
+``cfg_rank_run`` to ``col_take_reg``           -909.3 ps, 1         met
+``ref_urgent`` to ``cmd0``                     -788.1 ps, 25        met
+``rd_voq_req`` to ``u_row.hit_count_reg``      -744.0 ps, 512       met
+``ref_urgent`` to ``cmd0_port``                -720.1 ps, 2         met
+``cfg_port_cap_wr`` to ``scrub_wr_ready``      -597.5 ps, 1         met
+``rd_voq_req`` to ``scrub_rd_ready``           -85.2 ps, 1          -85.2 ps, 1
+``rd_voq_req`` to ``u_row.rd_insert_hit_reg``  (not a register)     -348.4 ps, 64
+``run`` to ``scrub_wr_ready``                  (endpoint above)     -453.8 ps, 1
+=============================================  ===================  ===================
+
+Three groups still fail, 66 endpoints and -21.3 ns in all. Each runs through
+an insertion arbiter of ``lh_sched_ins``, which alone takes about 1,100 ps
+from ``rd_voq_req`` or ``run``. The read queue then looks up the row hit of
+the chosen request, and a scrub write-back is compared against the write
+queue with the chosen write's address, so both end late.
+
