@@ -56,15 +56,13 @@ module lh_sched_col #(
   reg [3:0] last_group_reg;
   reg [4:0] stall_reg;
   reg [4:0] read_hold_reg;
-  reg rank_prefer_reg;
-  reg mode_run_done_reg;
 
   localparam [4:0] STALL_LIMIT = 5'd16;
 
   // mode choice, most pressing reason first
   wire reads_waiting = rq_eligible_any | merge_any;
   wire [6:0] wq_count_wide = {{(6 - `LH_WQ_IDX_W) {1'b0}}, wq_count};
-  wire mode_run_done = mode_run_done_reg;
+  wire mode_run_done = (mode_run_reg >= cfg_rank_run);
   reg write_next;
 
   // a write mode whose writes cannot issue gives the bus back to ready reads for a while,
@@ -156,42 +154,6 @@ module lh_sched_col #(
 
   // mode, rank run and last bank group
   wire [3:0] pick_group = {addr[`LH_A_RANK], addr[`LH_A_BG+:3]};
-  wire mode_change = (write_next != write_mode_reg);
-  wire mode_count = (pick_any || !mode_found) && mode_run_reg != 8'hFF;
-  wire rank_change = (addr[`LH_A_RANK] != rank_reg);
-  wire rank_count = (rank_run_reg != 8'hFF);
-
-  // The run limits are compared with RANK_RUN for every next value of the runs, and the pick
-  // only selects among the results, to keep the compare off the pick path. A RANK_RUN write
-  // therefore takes effect a cycle later.
-  wire limit_zero = (cfg_rank_run == 8'd0);
-  wire limit_one = (cfg_rank_run <= 8'd1);
-  wire mode_run_held = (mode_run_reg >= cfg_rank_run);
-  wire mode_run_counted = ({1'b0, mode_run_reg} + 9'd1 >= {1'b0, cfg_rank_run});
-  wire rank_run_held = (rank_run_reg >= cfg_rank_run);
-  wire rank_run_counted = ({1'b0, rank_run_reg} + 9'd1 >= {1'b0, cfg_rank_run});
-  reg mode_run_done_next;
-  reg rank_prefer_next;
-
-  always @* begin
-    if (mode_change) begin
-      mode_run_done_next = limit_zero;
-    end else if (mode_count) begin
-      mode_run_done_next = mode_run_counted;
-    end else begin
-      mode_run_done_next = mode_run_held;
-    end
-
-    if (!pick_any) begin
-      rank_prefer_next = rank_run_held ? ~rank_reg : rank_reg;
-    end else if (rank_change) begin
-      rank_prefer_next = limit_one ? rank_reg : ~rank_reg;
-    end else if (rank_count) begin
-      rank_prefer_next = rank_run_counted ? ~rank_reg : rank_reg;
-    end else begin
-      rank_prefer_next = rank_run_held ? ~rank_reg : rank_reg;
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -202,15 +164,11 @@ module lh_sched_col #(
       last_group_reg <= 4'd0;
       stall_reg <= 5'd0;
       read_hold_reg <= 5'd0;
-      rank_prefer_reg <= 1'b0;
-      mode_run_done_reg <= 1'b0;
     end else begin
-      rank_prefer_reg <= rank_prefer_next;
-      mode_run_done_reg <= mode_run_done_next;
       write_mode_reg <= write_next;
-      if (mode_change) begin
+      if (write_next != write_mode_reg) begin
         mode_run_reg <= 8'd0;
-      end else if (mode_count) begin
+      end else if ((pick_any || !mode_found) && mode_run_reg != 8'hFF) begin
         mode_run_reg <= mode_run_reg + 8'd1;
       end
       if (write_mode_reg && !wr_found && !pick_read && (rq_found || merge_found) && write_next) begin
@@ -225,10 +183,10 @@ module lh_sched_col #(
       end
       if (pick_any) begin
         last_group_reg <= pick_group;
-        if (rank_change) begin
+        if (addr[`LH_A_RANK] != rank_reg) begin
           rank_reg <= addr[`LH_A_RANK];
           rank_run_reg <= 8'd1;
-        end else if (rank_count) begin
+        end else if (rank_run_reg != 8'hFF) begin
           rank_run_reg <= rank_run_reg + 8'd1;
         end
       end
@@ -239,7 +197,7 @@ module lh_sched_col #(
   assign wr_take = run & pick_write;
   assign merge_take = run & pick_merge;
   assign write_mode = write_mode_reg;
-  assign rank_prefer = rank_prefer_reg;
+  assign rank_prefer = (rank_run_reg >= cfg_rank_run) ? ~rank_reg : rank_reg;
 
   // a rank switch needs a gap of T_RANK after the last command of the current rank, so the
   // current rank is held off while the preferred rank has hits waiting
