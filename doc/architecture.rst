@@ -300,11 +300,6 @@ candidate bits carry the bank readiness of ``lh_bank`` with the closing bits,
 mitigation and rank masks, so the late inputs pass only one AND and one
 OR across the queue before the winner's fields are selected.
 
-The preferred rank and the end of a mode run are registered. Both compares with
-``RANK_RUN`` are made for every next value of the runs, and the pick only
-selects among the results, so a write of ``RANK_RUN`` takes effect one cycle
-later than the other scheduler registers.
-
 Row pick
 ~~~~~~~~
 
@@ -1487,8 +1482,10 @@ registers. Every row but lh_sched was timed with all inputs at 30% of the
 period, so a path from a ``cfg_`` port is shorter under the present
 constraints. lh_sched failed in these groups with the pickers that narrowed
 the candidates level by level (238,907 cells). The second column is after the
-changes of `Column pick and write mode`_ and `Row pick`_. The pair orders
-of the five pickers take 108,182 of the 320,416 cells.
+changes of `Column pick and write mode`_ and `Row pick`_, measured with the
+preferred rank and the end of a mode run registered as well. Those two
+registers were removed again, because they delayed a ``RANK_RUN`` write by a
+cycle. The pair orders of the five pickers take 108,182 of the 320,416 cells.
 
 =============================================  ===================  ===================
 failing group (start to end)                   before               after

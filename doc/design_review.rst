@@ -171,3 +171,62 @@ the known-issues list.
        next rows is included in the heavy-mode escape bound.
      - ``lh_rh_random`` (mitigation ACTs never sampled); ``make formal``
        task ``lh_mit_formal bound``
+
+Scheduler pick timing
+---------------------
+
+The change that made the column and row picks meet 320 MHz was planned first
+and its plan was reviewed in the same way. The plan keeps the pick in one
+cycle and orders every pair of queue entries from registered state, so that
+bank readiness enters only the last AND-OR. The review found the rows below.
+It also worked through a CAS and a PRE to one bank, two CAS commands to one
+bank group at a ``T_CCD_L`` of two cycles, the hit count at a close and at an
+ACT, and a refresh at its bound meeting a mitigation ACT, and found them sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - S1
+     - Two reads are past the age cap. The older one is of class 0 and of
+       the other rank, the younger one of class 3, of the preferred rank and
+       of another bank group. The younger one issues first, because the age
+       cap is only the first prefer level and the later levels still order
+       aged entries. An aged entry can then wait longer than the
+       specification allows. The pick before the change did the same.
+     - starvation
+     - Planned as a change of its own: an entry past the age cap ignores
+       the later prefer levels, so aged entries are ordered by age alone.
+     - planned: a directed subchannel case with the two reads, and a
+       checker assertion that no entry issues while an older aged entry is
+       a candidate of the same pick
+   * - S2
+     - ``RANK_RUN`` is lowered under traffic. The registered rank preference
+       was formed against the old value, so the rank switch comes one CAS
+       later than the specification's "take effect at once" allows. The
+       registered end of a mode run lags in the same way.
+     - missed target
+     - Both registers are removed, and the compares with ``RANK_RUN`` are
+       made after the run registers as before.
+     - ``subch_*`` modes give the same logs as before the change; a
+       ``RANK_RUN`` write under traffic is planned
+   * - S3
+     - A mode switch with a CAS in the same cycle could leave the
+       registered end of a mode run one CAS off.
+     - none
+     - The mode run is cleared at a switch and the CAS of that cycle is not
+       counted, so the registered value matched. The register is removed
+       with S2.
+     - none needed
+   * - S4
+     - The plan left out the winner step and undercounted the pair compares,
+       so its area estimate was low.
+     - cost
+     - The figures are taken from synthesis instead: the five picks take
+       108,182 cells where they took 26,291.
+     - ``make synth-unit UNIT=lh_sched``
