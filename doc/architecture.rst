@@ -346,10 +346,11 @@ entry (not a merge read)
 
 The row-hit bits of the two insertions are registered per bank before they
 are added, so that the count register is not at the end of the insertion
-path. Every reader adds the registered bits to the count. An ACT drops them,
-because its hits already include the entry inserted in the cycle before, and
-an insertion is never a hit in the cycle of a close of its bank. The sum
-therefore equals a count that takes the insertions at once. It still includes
+path. Every reader adds the registered bits to the count. A close clears the
+bits with the count, and an ACT drops them, because its hits already include
+the entry inserted in the cycle before. An insertion in the cycle of a close
+is never a hit, because its row-hit test sees the close in the issue
+register. The sum therefore equals a count that takes the insertions at once. It still includes
 the entry of the CAS in ``cmd1``, and the bank is kept open when the sum is
 two or more, or three or more while ``cmd1`` holds a CAS that removed an
 entry of the bank. A write dropped
