@@ -1475,7 +1475,7 @@ lh_axi     92,546   +898.7 ps    ``cfg_throttle_interval`` to
                                  ``map_valid``
 lh_mit     128,438  +217.4 ps    ``trig_bank`` to ``mit_cmd``
 lh_bank    35,213   +419.6 ps    ``cmd0`` to ``act_ok``
-lh_sched   320,416  -453.8 ps    ``run`` to ``scrub_wr_ready``
+lh_sched   320,570  -463.9 ps    ``run`` to ``scrub_wr_ready``
 =========  =======  ===========  =====================================
 
 The lh_axi row was timed before its area changes, and lh_csr before the power
@@ -1483,10 +1483,8 @@ registers. Every row but lh_sched was timed with all inputs at 30% of the
 period, so a path from a ``cfg_`` port is shorter under the present
 constraints. lh_sched failed in these groups with the pickers that narrowed
 the candidates level by level (238,907 cells). The second column is after the
-changes of `Column pick and write mode`_ and `Row pick`_, measured with the
-preferred rank and the end of a mode run registered as well. Those two
-registers were removed again, because they delayed a ``RANK_RUN`` write by a
-cycle. The pair orders of the five pickers take 108,182 of the 320,416 cells.
+changes of `Column pick and write mode`_ and `Row pick`_. The pair orders of
+the five pickers take 108,182 of the 320,570 cells.
 
 =============================================  ===================  ===================
 failing group (start to end)                   before               after
@@ -1499,17 +1497,20 @@ failing group (start to end)                   before               after
 ``cfg_rank_run`` to ``u_col.rank_reg``         -952.6 ps, 1         met
 ``cfg_rank_run`` to ``rd_tag``                 -942.7 ps, 9         met
 ``cfg_rank_run`` to ``col_take_reg``           -909.3 ps, 1         met
-``ref_urgent`` to ``cmd0``                     -788.1 ps, 25        met
+``ref_urgent`` to ``cmd0``                     -788.1 ps, 25        -5.8 ps, 10
 ``rd_voq_req`` to ``u_row.hit_count_reg``      -744.0 ps, 512       met
 ``ref_urgent`` to ``cmd0_port``                -720.1 ps, 2         met
 ``cfg_port_cap_wr`` to ``scrub_wr_ready``      -597.5 ps, 1         met
 ``rd_voq_req`` to ``scrub_rd_ready``           -85.2 ps, 1          -85.2 ps, 1
-``rd_voq_req`` to ``u_row.rd_insert_hit_reg``  (not a register)     -348.4 ps, 64
-``run`` to ``scrub_wr_ready``                  (endpoint above)     -453.8 ps, 1
+``rd_voq_req`` to ``u_row.rd_insert_hit_reg``  (not a register)     -344.8 ps, 64
+``run`` to ``scrub_wr_ready``                  (endpoint above)     -463.9 ps, 1
 =============================================  ===================  ===================
 
-Three groups still fail, 66 endpoints and -21.3 ns in all. Each runs through
-an insertion arbiter of ``lh_sched_ins``, which alone takes about 1,100 ps
+Four groups still fail, 76 endpoints and -21.1 ns in all. The path from
+``ref_urgent`` through the ACT picks to ``cmd0`` misses by 5.8 ps. It met
+the clock in a run that differed only in two registers of the column picker,
+so it lies at the limit of what the mapping varies by. The other three run
+through an insertion arbiter of ``lh_sched_ins``, which alone takes about 1,100 ps
 from ``rd_voq_req`` or ``run``. The read queue then looks up the row hit of
 the chosen request, and a scrub write-back is compared against the write
 queue with the chosen write's address, so both end late.

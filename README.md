@@ -150,8 +150,8 @@ fails. The assumptions and gaps are listed in the verification document.
 Synthesis on ASAP7 at 320 MHz: single units are synthesized and timed with
 `make synth-unit`, at the slow corner, before placement and without wires,
 with the ABC area script, whose slack is pessimistic. Every unit timed meets
-320 MHz there except lh_sched, which misses it by 453.8 ps in paths through
-the insertion arbiters. The full build has not been synthesized to the end, so its
+320 MHz there except lh_sched, which misses it by 463.9 ps, mostly in
+paths through the insertion arbiters. The full build has not been synthesized to the end, so its
 cell count, area and slack are not measured. Layout has not been run. Line and
 branch coverage are not run yet.
 
@@ -159,8 +159,8 @@ branch coverage are not run yet.
 |---|---|---|---|
 | worst setup slack at 320 MHz, slow corner, full build | 0 or more | not measured | `make synth` |
 | cells and area, full build | none set | not measured | `make synth` |
-| lh_sched, one copy | none set | 320,416 cells, 37,147.2 um2 with 13 tiles (was 238,907) | `make synth-unit UNIT=lh_sched` |
-| lh_sched worst slack, slow corner | 0 or more | -453.8 ps, 66 failing endpoints (was -1,078.8 ps, 593) | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | none set | 320,570 cells, 37,143.7 um2 with 13 tiles (was 238,907) | `make synth-unit UNIT=lh_sched` |
+| lh_sched worst slack, slow corner | 0 or more | -463.9 ps, 76 failing endpoints (was -1,078.8 ps, 593) | `make synth-unit UNIT=lh_sched` |
 | lh_mit worst slack, slow corner | 0 or more | +217.4 ps | `make synth-unit UNIT=lh_mit` |
 | lh_bank worst slack, slow corner | 0 or more | +419.6 ps | `make synth-unit UNIT=lh_bank` |
 | lh_mit, one copy | none set | 128,438 cells, 14,863.9 um2 (was 125,132) | `make synth-unit UNIT=lh_mit` |
@@ -221,10 +221,11 @@ Other known weaknesses and gaps:
   stopped, so no slack of the whole block is known. The unit figures above
   have no wire load, so they do not show that the tracker update stage, the
   scheduler's pick or the W path of a port will hold after layout.
-- lh_sched fails 320 MHz at the slow corner by 453.8 ps in three groups
-  that start at a port, run through an insertion arbiter of `lh_sched_ins`
+- lh_sched fails 320 MHz at the slow corner by 463.9 ps. Three groups
+  start at a port, run through an insertion arbiter of `lh_sched_ins`
   (about 1,100 ps) and end at `scrub_wr_ready`, `scrub_rd_ready` and the
-  registered insertion hits of the row picker. Its picks meet the clock.
+  registered insertion hits of the row picker. The path from `ref_urgent`
+  through the ACT picks to `cmd0` misses by 5.8 ps.
 - lh_mit did not shrink: keeping a victim range for the head entry only saves
   area, but the request order of the offer adds 2,016 flops, and the per-bank
   range calculation keeps the cell count at 128,438.
