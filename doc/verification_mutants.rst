@@ -271,8 +271,9 @@ a rank held back with no timer running. m036 swaps the kept and the fresh
 table word of ``lh_rh_update``, and the checker's expected word differs at the
 first update.
 
-The running outputs of the bank timers moved the lines of m015, m016 and m017,
-and their rows follow the same text. m015 and m017 were run again on the new
+The running outputs of the bank timers, and then the per-index mask of the
+same-bank refresh readiness, moved the lines of m015, m016, m017 and m035, and
+their rows follow the same text. m015 and m017 were run again on the new
 lines and were killed as before, by the watchdog and by the activate rate.
 
 m029 sets ``d_heavy_window_reg`` to 1 in reset, so ``ev_heavy_window`` is high
