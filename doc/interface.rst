@@ -942,9 +942,11 @@ entry's retirement (of entries ahead of it and its own, widening included),
 N_MIT the largest number of banks of the subchannel with mitigation work in
 that time, and R the cost of refresh. Each REFAB of the bank's rank in that
 time adds T_RFC1 + T_RP + T_RAS + T_WR + 8 to R, and each REFSB of the bank's
-index adds T_RFCSB + T_RP + T_RAS + T_WR + 8. A bank with mitigation work is
-precharged as soon as ``T_RAS`` allows and ahead of mitigation ACTs, so the
-bound needs no extra term for small ``T_RAS``.
+index adds T_RFCSB + T_RP + T_RAS + T_WR + 8. Every other REFAB, REFSB or
+PREAB of the subchannel in that time adds 1, because a refresh at its bound
+and the precharge of its rank take the row slot ahead of mitigation. A bank
+with mitigation work is precharged as soon as ``T_RAS`` allows and ahead of
+mitigation ACTs, so the bound needs no extra term for small ``T_RAS``.
 
 The bound is argued from the request order, not proved. Take one victim ACT
 of a bank X. Its bank's own timing is met no later than T_RC + T_RAS + T_RP

@@ -79,6 +79,7 @@
   longint watch_cycle[$];
   int watch_op[$];
   int watch_row[$];
+  longint watch_other_refresh[$];
 
   // row timing in cycles as programmed, for the mitigation bound
   int timing_rcd = 5;
@@ -168,6 +169,9 @@
       watch_cycle.push_back(cycle);
       watch_op.push_back(op);
       watch_row.push_back(int'(word[`LH_C_COL-1:`LH_C_ROW]));
+    end else if (sub == int'(watch_bank >> 40) &&
+                 (op == `LH_OP_REFAB || op == `LH_OP_REFSB || op == `LH_OP_PREAB)) begin
+      watch_other_refresh.push_back(cycle);
     end
   endfunction
 
@@ -471,6 +475,7 @@
     longint last_pre;
     int victims;
     int refreshes;
+    longint refresh_cost;
     int runs;
     longint worst;
     longint worst_bound;
@@ -486,8 +491,15 @@
           (watch_op[i] == `LH_OP_ACT && demand_rows.exists(bank_key(watch_bank) | longint'(watch_row[i])));
       if (demand && in_run) begin
         longint bound;
-        bound = 8 + 17 + timing_rp +
-            victims * (timing_rc + timing_ras + timing_rp + 2 * attacked_banks + 4) + refreshes * (95 + timing_rp);
+        int others;
+        others = 0;
+        foreach (watch_other_refresh[k])
+          if (watch_other_refresh[k] > trigger_at && watch_other_refresh[k] <= last_pre) others++;
+        // B_MIT at the reset T_WR 17, T_FAW 4, T_RRD_S 1, T_RRD_L 2, T_RFC1 95 and T_RFCSB 42,
+        // with the attacked banks as N_MIT
+        bound = 8 + 17 + timing_ras + timing_rp +
+            victims * (timing_rc + timing_ras + timing_rp + 4 + 2 + attacked_banks * (2 + 1 + 2)) +
+            refresh_cost + others;
         runs++;
         if (last_pre - trigger_at > worst) begin
           worst = last_pre - trigger_at;
@@ -507,6 +519,7 @@
         if (!in_run) begin
           victims = 0;
           refreshes = 0;
+          refresh_cost = 0;
           in_run = 1'b1;
         end
         victims++;
@@ -514,6 +527,7 @@
         last_pre = watch_cycle[i];
       end else if (in_run) begin
         refreshes++;
+        refresh_cost += (watch_op[i] == `LH_OP_REFSB ? 42 : 95) + timing_rp + timing_ras + 17 + 8;
       end
     end
     $display("RH %s %0d mitigation runs in the watched bank, longest %0d cycles from trigger to last PRE (B_MIT %0d)",
