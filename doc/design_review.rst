@@ -125,12 +125,14 @@ the known-issues list.
        subchannel 1). Separately, ``lh_mit_chk`` took N_MIT from the cycle it
        checked, so banks that retired during a wait shrank the allowed time.
      - missed bound, late refresh; false failure
-     - Open for the refresh: REFSB readiness should be masked only by row
-       commands to its own bank index or to the whole rank. The per-victim
-       check now takes N_MIT as the most banks with mitigation work since the
+     - REFSB readiness is masked only by an ACT or PRE to its own bank index,
+       or by another row command to the rank. The refreshes that now issue
+       take the row slot ahead of mitigation, so B_MIT charges one cycle for
+       every other REFAB, REFSB or PREAB of the subchannel. The per-victim
+       check takes N_MIT as the most banks with mitigation work since the
        last mitigation ACT, as the bound defines it.
-     - ``subch_ref_busy_rank`` (failing), ``subch_mit_faw``,
-       ``top_rh_benign`` (failing)
+     - ``subch_ref_busy_rank``, ``subch_mit_faw``, ``top_rh_refresh_bound``,
+       ``top_rh_benign`` (failing, see the known issues)
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The
