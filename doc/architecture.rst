@@ -322,7 +322,9 @@ Every picker (read CAS, read ACT, write CAS, merge read, write ACT) chooses in
 one cycle from the registered queue state to the issue register. The
 priority levels above are prefer bits of each entry, and the winner is the
 oldest of the candidates with the highest prefer vector, compared level by
-level. ``lh_sched_pick`` orders every pair of entries from their prefer bits
+level. The first level is the age cap, and between two entries past it age
+alone decides, so an aged entry is never passed by a younger one, whatever
+their class, rank or bank group. ``lh_sched_pick`` orders every pair of entries from their prefer bits
 and the age matrix, which are registered or formed from registers, and an
 entry wins when it is a candidate and no other candidate is ahead of it. The
 candidate bits carry the bank readiness of ``lh_bank`` with the closing bits,

@@ -218,11 +218,13 @@ ACT, and a refresh at its bound meeting a mitigation ACT, and found them sound.
        aged entries. An aged entry can then wait longer than the
        specification allows. The pick before the change did the same.
      - starvation
-     - Planned as a change of its own: an entry past the age cap ignores
-       the later prefer levels, so aged entries are ordered by age alone.
-     - planned: a directed subchannel case with the two reads, and a
-       checker assertion that no entry issues while an older aged entry is
-       a candidate of the same pick
+     - Between two entries past the age cap, ``lh_sched_pick`` orders by
+       age alone, so the later prefer levels order only entries that are not
+       aged.
+     - ``lh_sched_pick_chk`` on all five picks of every subchannel and
+       top-level test: no winner while an older aged entry is a candidate of
+       the same pick. A directed subchannel case with the two reads is not
+       written.
    * - S2
      - ``RANK_RUN`` is lowered under traffic. The registered rank preference
        was formed against the old value, so the rank switch comes one CAS

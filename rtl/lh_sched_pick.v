@@ -12,7 +12,8 @@ module lh_sched_pick #(
   // The preferred entries of each level win over the others, the first level most, and the
   // oldest entry breaks a tie. Each pair of entries is ordered from the prefer bits and the age
   // matrix alone, so the candidate bits, which carry the late bank readiness, only enter the
-  // final AND-OR.
+  // final AND-OR. The first level is the age cap, and between two entries past it age alone
+  // decides, so that an aged entry is never passed by a younger one.
   wire [DEPTH*DEPTH-1:0] beaten;
 
   genvar i;
@@ -32,8 +33,11 @@ module lh_sched_pick #(
           assign ahead[level] = (prefer_i == prefer_j) ? ahead[level+1] : prefer_j;
         end
 
-        assign beaten[i*DEPTH+j] = ahead[0];
-        assign beaten[j*DEPTH+i] = ~ahead[0];
+        wire both_aged = prefer[i] & prefer[j];
+        wire j_first = both_aged ? older[i*DEPTH+j] : ahead[0];
+
+        assign beaten[i*DEPTH+j] = j_first;
+        assign beaten[j*DEPTH+i] = ~j_first;
       end
     end
 

@@ -89,16 +89,18 @@ reset.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, GCC and Perl. The
-test command, which CI runs, is:
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+Yices, GCC and Perl. The test command, which CI runs, is:
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
-`make test-NAME` runs one test. `make model` runs the Murphi models (the
-ordering rules and the tracker pipeline) outside CI, and needs the Debian
-package rumur. `make formal` runs the SymbiYosys proofs outside CI.
+`make test-NAME` runs one test. `make formal` runs every SymbiYosys task and
+the Verilator check of the algorithm model, and `make formal-full` runs the
+same set, because every task fits CI's time. `make model` runs the Murphi
+models (the ordering rules and the tracker pipeline) outside CI, and needs the
+Debian package rumur.
 
 `make synth-unit UNIT=NAME` synthesizes one unit with the same flow and
 times it at the slow corner under `syn/unit.sdc`, which gives each input and
@@ -140,7 +142,7 @@ except the tracker modes and the idle mode. It reaches 84.6% of its own peak
 for sequential reads (`make test-top_reduced_seq_bw`) and 27.9% for random
 traffic (`make test-top_reduced_rand_bw`).
 
-`make formal` (outside CI) proves `lh_mit` at two banks and 16 rows, under a
+`make formal` proves `lh_mit` at two banks and 16 rows, under a
 model of the row picker and bank timers, by k-induction at depth 10 or 16:
 no trigger is dropped, a retiring entry has activated every victim of its
 trigger, every entry retires within the mitigation bound with the model's
@@ -153,20 +155,20 @@ own model of the watched sub-bank. It also proves the algorithm model in
 `formal/lh_rh_seq.v`. Every task passes, and the times of one run are in the
 verification document, with the assumptions and gaps.
 
-Synthesis on ASAP7 at 320 MHz: single units are synthesized and timed with
-`make synth-unit`, at the slow corner, before placement and without wires,
-with the ABC area script, whose slack is pessimistic. Every unit timed meets
-320 MHz there except lh_sched, which misses it by 463.9 ps, mostly in
-paths through the insertion arbiters. The full build has not been synthesized to the end, so its
-cell count, area and slack are not measured. Layout has not been run. Line and
-branch coverage are not run yet.
+Synthesis on ASAP7 at 320 MHz: `make synth` and `make synth-unit` time the
+netlist at the slow corner, before placement and without wires, with the ABC
+area script, whose slack is pessimistic. Every unit timed alone meets 320 MHz
+except lh_sched. The full build was synthesized to the end in 34 minutes of
+Yosys (3.8 GB) on the RTL before the scheduler pick, insertion hold slots and
+refresh readiness changes, and fails 320 MHz in lh_sched and on the APB
+read path. Layout has not been run. Line and branch coverage are not run yet.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 320 MHz, slow corner, full build | 0 or more | not measured | `make synth` |
-| cells and area, full build | none set | not measured | `make synth` |
-| lh_sched, one copy | none set | 320,570 cells, 37,143.7 um2 with 13 tiles (was 238,907), before the hold slots of the insertion stage | `make synth-unit UNIT=lh_sched` |
-| lh_sched worst slack, slow corner | 0 or more | -463.9 ps, 76 failing endpoints (was -1,078.8 ps, 593), before the hold slots | `make synth-unit UNIT=lh_sched` |
+| worst setup slack at 320 MHz, slow corner, full build | 0 or more | -719.9 ps, 2,555 failing endpoints, total -1,235.2 ns, before this round's scheduler changes (not met) | `make synth` |
+| cells and area, full build | none set | 1,245,112 cells, 185,520.8 um2 with 270 tiles, before this round's scheduler changes | `make synth` |
+| lh_sched, one copy | none set | 327,402 cells, 37,985.4 um2 with 13 tiles (was 238,907) | `make synth-unit UNIT=lh_sched` |
+| lh_sched worst slack, slow corner | 0 or more | -514.3 ps, 68 failing endpoints, total -28.7 ns (was -1,078.8 ps, 593, -382.1 ns; not met) | `make synth-unit UNIT=lh_sched` |
 | lh_mit worst slack, slow corner | 0 or more | +217.4 ps | `make synth-unit UNIT=lh_mit` |
 | lh_bank worst slack, slow corner | 0 or more | +419.6 ps | `make synth-unit UNIT=lh_bank` |
 | lh_mit, one copy | none set | 128,438 cells, 14,863.9 um2 (was 125,132) | `make synth-unit UNIT=lh_mit` |
