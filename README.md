@@ -122,11 +122,11 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| sequential reads, four ports, full build | 90% of 40.96 GB/s | 92.9% | `make test-top_seq_bw` |
-| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 70.8% | `make test-top_rand_bw` |
+| sequential reads, four ports, full build | 90% of 40.96 GB/s | 98.6% | `make test-top_seq_bw` |
+| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 70.6% | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
-| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 63.5% with metering off, 50.4% under METER_IVL 4,096 and METER_BUDGET 16 (not met, the same with the hold slots) | `make test-top_rh_benign_bw` |
-| the same with 16-line sequential bursts on the benign port | 80% | 50.2% with metering off, 26.4% under the same budget (not met, the same with the hold slots) | `make test-top_rh_benign_bw_seq` |
+| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 70.3% with metering off, 55.6% under METER_IVL 4,096 and METER_BUDGET 16 (not met) | `make test-top_rh_benign_bw` |
+| the same with 16-line sequential bursts on the benign port | 80% | 46.7% with metering off, 21.5% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | not met, see known issues | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 280, 15 and 128, of one sub-bank 34,328, 31,901 and 33,788; highest S 1,324, 1,275 and 1,351 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -138,8 +138,8 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | tracker pipeline model (1 entry, 2 sub-banks, 2 rows, T 3, L 1) | under 5 minutes | 683,620 states, no error, about 2.5 minutes | `make model` |
 
 The reduced build (one subchannel, one rank, 8 banks) runs the same tests
-except the tracker modes and the idle mode. It reaches 84.6% of its own peak
-for sequential reads (`make test-top_reduced_seq_bw`) and 27.9% for random
+except the tracker modes and the idle mode. It reaches 85.0% of its own peak
+for sequential reads (`make test-top_reduced_seq_bw`) and 28.3% for random
 traffic (`make test-top_reduced_rand_bw`).
 
 `make formal` proves `lh_mit` at two banks and 16 rows, under a
@@ -186,13 +186,15 @@ read path. Layout has not been run. Line and branch coverage are not run yet.
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and CI reports them as skipped. At the time of writing:
 
-- The benign-port target is missed (figures above). A port may now hold only
+- The benign-port target is missed (figures above). A port may hold only
   four read entries of one bank, which raised the random benign port from
   25.6% to 63.5%. The hold slots of the insertion stage left both benign
   figures unchanged, because no read of the benign port waits at the per-bank
-  limit in these tests. Its mean wait per line is nearly the same with and
-  without the attack, but its lines in flight from AR to R fall from about 42
-  to 27 while its master has room for 64 bursts. The likely cause is the
+  limit in these tests. The age-cap order and the refresh fix of this round
+  then moved them to 70.3% and 46.7%. Its mean wait per line is nearly the
+  same with and without the attack, but its lines in flight from AR to R fall
+  from about 42 to 27 while its master has room for 64 bursts (counts taken
+  before this round's scheduler changes). The likely cause is the
   port's read transaction table of 64 entries, which retires in AR order, so
   one read held long in the attacked bank keeps the table full and ARs wait.
   This is inferred from the counts and has not been observed yet. Under
@@ -214,14 +216,10 @@ reason, and CI reports them as skipped. At the time of writing:
   to 1.09 ACTs per line moved, and up to 152 ACTs in 640,000 cycles of a triad
   row whose 128 lines are each read once, so some rows are closed before their
   column command. The cause has not been looked for.
-- A same-bank refresh at its postponement bound can wait for more than 100
-  cycles while row commands to the other bank indices of its rank fill the
-  row slot, most likely because REFSB readiness is masked after every row
-  command to the rank. A bank with mitigation work that the refresh holds then
-  waits past one victim term of the mitigation bound (`top_rh_benign` at the
-  reset timing, `make test-subch_ref_busy_rank`). The per-victim check of
-  `lh_mit_chk` used to take N_MIT from the cycle it checked and fired when
-  banks retired during a wait (`make test-subch_mit_faw` covers it now).
+- `top_rh_benign` triggers mitigation at its scaled T 32 and L 16, which the
+  test counts as an error, and since the same-bank refresh fix below it no
+  longer stops at the bound check but runs past the 900-second limit of
+  `scripts/run_test.sh`, so its end has not been seen.
 - The mitigation bound is argued from the request order among banks, not
   proved with the real arbitration. The argument does not charge the PRE of a
   bank that passes another, and by reasoning it fails with a long `T_FAW`
@@ -230,35 +228,56 @@ reason, and CI reports them as skipped. At the time of writing:
 - `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
   with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
   sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
-- `top_reduced_seq_bw`: 84.6% of the reduced build's own peak, below the 90%
+- `top_reduced_seq_bw`: 85.0% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 
 Other known weaknesses and gaps:
 
-- The full build has not been synthesized to the end. A `make synth` of the
-  RTL before the area changes ran for an hour and 47 minutes, still in
-  Yosys's generic synthesis on a machine shared with other builds, and was
-  stopped, so no slack of the whole block is known. The unit figures above
-  have no wire load, so they do not show that the tracker update stage, the
-  scheduler's pick or the W path of a port will hold after layout.
-- lh_sched fails 320 MHz at the slow corner by 463.9 ps. Three groups
-  start at a port, run through an insertion arbiter of `lh_sched_ins`
-  (about 1,100 ps) and end at `scrub_wr_ready`, `scrub_rd_ready` and the
-  registered insertion hits of the row picker. The path from `ref_urgent`
-  through the ACT picks to `cmd0` misses by 5.8 ps.
+- The full build fails 320 MHz at the slow corner. Its `make synth` figures
+  are of the RTL before this round's scheduler changes, where every failing
+  path but two groups started at the issue register `cmd0` of lh_sched and
+  ran through the picks (worst -719.9 ps into the insertion stage's bank
+  counts), and `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata` missed by
+  215.6 and 96.9 ps under the block's port budget. The full build of the
+  current RTL has not been timed. The unit figures have no wire load, so they
+  do not show that the tracker update stage or the W path of a port will hold
+  after layout.
+- lh_sched alone fails 320 MHz by 514.3 ps (68 endpoints). The picks now
+  compare entries in pairs from registered state and meet the clock, but
+  four groups through the insertion stage still fail: `run` to
+  `scrub_wr_ready` (-514.3 ps), the read VOQ heads through the insertion
+  arbiter to the registered insertion hits of the row picker (-460.2 ps, 64
+  endpoints), to `scrub_rd_ready` (-208.3 ps) and, through the hold slots,
+  to `rd_voq_ready` (-71.7 ps). A change that computes the row hit of every
+  read head ahead of the arbiter reached -51.3 ps in one unit run but was not
+  run at the top level and is not merged.
+- Before this round an entry past the age cap could be passed by a younger
+  aged entry of a higher class, the preferred rank or another bank group,
+  against the age-cap rule. The picks now order aged entries by age alone,
+  and `lh_sched_pick_chk` checks it in every test. No directed test of the
+  case is written, and the starvation bound is still not proved.
+- A same-bank refresh at its postponement bound was held off by row commands
+  to the other bank indices of its rank (`make test-subch_ref_busy_rank`),
+  which kept a bank with mitigation work waiting past the mitigation bound.
+  REFSB readiness is now masked only by an ACT or PRE to its own index, and
+  the mitigation bound charges one cycle for every other refresh command of
+  the subchannel. The per-victim check of `lh_mit_chk` now takes N_MIT over
+  the whole wait (`make test-subch_mit_faw`).
 - lh_mit did not shrink: keeping a victim range for the head entry only saves
   area, but the request order of the offer adds 2,016 flops, and the per-bank
   range calculation keeps the cell count at 128,438.
 - The per-bank limit of four reads per port applies to reads only. A
   write-based attack on one bank has not been measured, and the Murphi
   ordering model includes neither the limit nor the hold slots.
-- Three mutant rows are equivalent to the RTL: m016 and m030 unconditionally
-  (eqy), and m026 only while init done does not fall without a reset (a miter
-  proved by sby). m016 and m030 take the two waivers, so lh_sched, whose rows
-  are otherwise all killed, does not run its mutants in CI. m034 of lh_mit
-  survives and is equivalent by reasoning (it changes a reset value that no
-  output can see), without a proof yet, so lh_mit does not run its rows in CI
-  either. See `doc/verification_mutants.rst`.
+- The mutant table has 35 rows. m016 and m030 are equivalent to the RTL
+  (eqy) and take the two waivers, and m035 and m036 were drawn on live lines
+  of the same units to replace them. m026 of lh_sched is equivalent only while
+  init done does not fall without a reset (a miter proved by sby), and m034 of
+  lh_mit survives and is equivalent by reasoning without a proof, so the rows
+  of lh_sched and lh_mit stay out of CI. Their lines are still in place after
+  this round's changes, but the rows were not run again. The rows of the other ten
+  units, lh_pm and lh_csr_pm among them, run in CI. See
+  `doc/verification_mutants.rst`.
 - The tracker's reset configuration cannot follow the window rule in the
   reduced build, which would need T of about 16,000, beyond the 13-bit count
   field.
@@ -267,7 +286,9 @@ Other known weaknesses and gaps:
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
-- `make pnr` is not written yet. Coverage is not run.
+- `make pnr`, the gate-level test and `make coverage` are not written yet,
+  so no layout, gate-level or coverage figure exists. The scheduler's
+  starvation bound is not stated as a number nor proved.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
