@@ -158,15 +158,18 @@ verification document, with the assumptions and gaps.
 Synthesis on ASAP7 at 320 MHz: `make synth` and `make synth-unit` time the
 netlist at the slow corner, before placement and without wires, with the ABC
 area script, whose slack is pessimistic. Every unit timed alone meets 320 MHz
-except lh_sched. The full build was synthesized to the end in 34 minutes of
-Yosys (3.8 GB) on the RTL before the scheduler pick, insertion hold slots and
-refresh readiness changes, and fails 320 MHz in lh_sched and on the APB
-read path. Layout has not been run. Line and branch coverage are not run yet.
+except lh_sched, whose unit constraints give each port 30% of the cycle. The
+full build takes about 35 minutes of Yosys (3.8 GB). Its figures above are of
+this RTL before the age-cap order of the picks, and the earlier ones of the
+RTL before this round's scheduler, insertion and refresh changes. In the full
+build every path inside the block meets 320 MHz, lh_sched included, and only
+the APB read path from `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata`
+fails under the block's port budget. Layout has not been run. Line and branch coverage are not run yet.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack at 320 MHz, slow corner, full build | 0 or more | -719.9 ps, 2,555 failing endpoints, total -1,235.2 ns, before this round's scheduler changes (not met) | `make synth` |
-| cells and area, full build | none set | 1,245,112 cells, 185,520.8 um2 with 270 tiles, before this round's scheduler changes | `make synth` |
+| worst setup slack at 320 MHz, slow corner, full build | 0 or more | -212.4 ps, 33 failing endpoints, all from `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata`, total -2.4 ns (was -719.9 ps, 2,555 endpoints, -1,235.2 ns, in lh_sched; not met) | `make synth` |
+| cells and area, full build | none set | 1,422,665 cells, 203,929.9 um2 with 270 tiles (was 1,245,112 cells, 185,520.8 um2) | `make synth` |
 | lh_sched, one copy | none set | 327,402 cells, 37,985.4 um2 with 13 tiles (was 238,907) | `make synth-unit UNIT=lh_sched` |
 | lh_sched worst slack, slow corner | 0 or more | -514.3 ps, 68 failing endpoints, total -28.7 ns (was -1,078.8 ps, 593, -382.1 ns; not met) | `make synth-unit UNIT=lh_sched` |
 | lh_mit worst slack, slow corner | 0 or more | +217.4 ps | `make synth-unit UNIT=lh_mit` |
@@ -233,16 +236,17 @@ reason, and CI reports them as skipped. At the time of writing:
 
 Other known weaknesses and gaps:
 
-- The full build fails 320 MHz at the slow corner. Its `make synth` figures
-  are of the RTL before this round's scheduler changes, where every failing
-  path but two groups started at the issue register `cmd0` of lh_sched and
-  ran through the picks (worst -719.9 ps into the insertion stage's bank
-  counts), and `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata` missed by
-  215.6 and 96.9 ps under the block's port budget. The full build of the
-  current RTL has not been timed. The unit figures have no wire load, so they
-  do not show that the tracker update stage or the W path of a port will hold
-  after layout.
-- lh_sched alone fails 320 MHz by 514.3 ps (68 endpoints). The picks now
+- The full build fails 320 MHz at the slow corner on the APB read path only:
+  `s_apb_paddr` to `s_apb_pslverr` (-212.4 ps) and to `s_apb_prdata`
+  (-93.6 ps), because lh_csr decodes the address and selects the read data
+  and the error in the access cycle, and `syn/lehira.sdc` leaves that path
+  part of the cycle at each port. A registered read with one wait state would
+  remove it and has not been written. Before this round's scheduler changes
+  the full build failed by 719.9 ps in lh_sched. The figures have no wire
+  load, so they do not show that the tracker update stage, the scheduler's
+  picks or the W path of a port will hold after layout.
+- lh_sched alone fails 320 MHz by 514.3 ps (68 endpoints) under the unit
+  constraints, which give every port 30% of the cycle. The picks now
   compare entries in pairs from registered state and meet the clock, but
   four groups through the insertion stage still fail: `run` to
   `scrub_wr_ready` (-514.3 ps), the read VOQ heads through the insertion
