@@ -296,11 +296,10 @@ Other known weaknesses and gaps:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- CI takes longer than the half hour aimed at. `.ci/run` took 56 minutes on
-  the shared 8-core machine at a load average of about 20 from other work:
-  lint under a minute, `make test` 46 minutes, `make elab` under a minute and
-  `make mutants` 8 minutes. In that run the two top-level builds started 14
-  minutes into `make test`, behind the unit benches, took 20 minutes each and
-  were followed by 12 minutes of top-level simulation. They now start first,
-  followed by the longest top-level modes, which has not been timed in a whole
-  CI run.
+- `.ci/run` took 34 minutes on a clean clone with an empty HOME on the 8-core
+  machine, a little over the half hour aimed at: lint under two minutes,
+  `make test` about 24 minutes, `make elab` and `make formal` about a minute
+  each, and `make mutants` about 9 minutes. The two top-level builds at the
+  start of `make test` take about 5 minutes each, now that the testbench
+  compiles in parallel. The test stage ends with `top_rh_benign`, a known
+  issue that runs into the 900-second limit of `scripts/run_test.sh`.
