@@ -37,7 +37,7 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth
+.PHONY: all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth pnr
 all: lint test elab
 
 test:
@@ -137,6 +137,19 @@ synth:
 synth-unit:
 	@test -n "$(UNIT)" || (echo "synth-unit needs UNIT"; exit 1)
 	LH_UNIT=$(UNIT) syn/synth.sh
+
+# layout unit by unit, for example make pnr UNIT=lh_ref; without UNIT every
+# unit of PNR_UNITS in turn, then one table (outside CI)
+PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr
+pnr:
+	@if [ -n "$(UNIT)" ]; then \
+		LH_UNIT=$(UNIT) syn/pnr.sh; \
+	else \
+		status=0; \
+		for unit in $(PNR_UNITS); do LH_UNIT=$$unit syn/pnr.sh || status=1; done; \
+		python3 syn/pnr_report.py $(BUILD) $(PNR_UNITS) || status=1; \
+		exit $$status; \
+	fi
 
 mutants:
 	MUTANT_JOBS=$(or $(MUTANT_JOBS),3) scripts/mutants.sh ci

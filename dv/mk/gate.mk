@@ -1,0 +1,43 @@
+# gate-level tests of synthesized and routed netlists, outside CI (make gate)
+ASAP7_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog
+ASAP7_CELLS = $(wildcard $(ASAP7_VERILOG)/stdcell/asap7sc7p5t_*.v)
+GATE_NETLIST ?= $(BUILD)/synth_reduced/results/asap7/lehira_reduced/base/1_2_yosys.v
+GATE_UNITS ?= lh_map
+
+# the cell models carry specify blocks and mix timescales with the testbench
+GATE_VFLAGS := --binary --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	--x-initial unique --x-assign unique -I$(RTLDIR) -Isw -CFLAGS "-I$(CURDIR)/sw -I$(CURDIR)/dv/cmodel" -CFLAGS -O0
+
+.PHONY: gate gate-reset $(addprefix gate-,$(GATE_UNITS))
+gate:
+	@status=0; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	for unit in $(GATE_UNITS); do $(MAKE) --no-print-directory gate-$$unit || status=1; done; \
+	exit $$status
+
+# reduced build from X in Icarus: every control output known after reset
+gate-reset:
+	@test -n "$(FLOW_HOME)" || (echo "gate-reset needs FLOW_HOME"; exit 1)
+	@test -f $(GATE_NETLIST) || (echo "no netlist $(GATE_NETLIST), run make synth LH_BUILD=reduced"; exit 1)
+	@mkdir -p $(BUILD)/gate_reset
+	@iverilog -g2005 -DLH_REDUCED -I$(RTLDIR) -s tb_lh_gate_reset -o $(BUILD)/gate_reset/sim.vvp \
+		dv/gate/tb_lh_gate_reset.v $(GATE_NETLIST) $(ASAP7_CELLS) dv/models/fakeregfile_*.v \
+		> $(BUILD)/gate_reset/build.log 2>&1 || (grep -v "^.*: sorry: ifnone" $(BUILD)/gate_reset/build.log | tail -20; exit 1)
+	@BUILD=$(BUILD) scripts/run_test.sh gate_reset vvp -n $(BUILD)/gate_reset/sim.vvp; \
+		grep -q PASS $(BUILD)/results/gate_reset
+
+# gate_unit(unit, top, sources): the unit's own testbench on its routed netlist, in Verilator
+define gate_unit
+gate-$(1):
+	@test -n "$(FLOW_HOME)" || (echo "gate-$(1) needs FLOW_HOME"; exit 1)
+	@test -f $(BUILD)/pnr_$(1)/results/asap7/unit_$(1)/base/6_final.v || (echo "no layout of $(1), run make pnr UNIT=$(1)"; exit 1)
+	@mkdir -p $(BUILD)/gate_$(1)
+	@$(VERILATOR) $(GATE_VFLAGS) --top-module $(2) -Mdir $(BUILD)/gate_$(1) -o V$(2) $(3) \
+		$(BUILD)/pnr_$(1)/results/asap7/unit_$(1)/base/6_final.v $(ASAP7_CELLS) \
+		> $(BUILD)/gate_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/gate_$(1)/build.log; exit 1)
+	@BUILD=$(BUILD) scripts/run_test.sh gate_$(1) $(BUILD)/gate_$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7); \
+		grep -q PASS $(BUILD)/results/gate_$(1)
+endef
+
+$(eval $(call gate_unit,lh_map,tb_lh_map,dv/tb/tb_lh_map.sv $(MAP_MODEL)))
+$(eval $(call gate_unit,lh_csr,tb_lh_csr,dv/tb/tb_lh_csr.sv dv/cmodel/lh_csr_test.c $(MAP_MODEL)))

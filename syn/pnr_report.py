@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+"""Layout figures of make pnr, one table row per unit.
+
+Usage: pnr_report.py BUILD_DIR UNIT...
+
+Reads, for each unit, BUILD_DIR/pnr_UNIT/reports/asap7/unit_UNIT/base/
+lh_pnr_summary.txt (syn/pnr_sta.tcl) and 5_route_drc.rpt, and the detailed
+router's log 5_2_route.log. A missing report or figure, or a line of the
+summary or of the DRC report that no rule accepts, is an error (status 1).
+A unit with an unrouted net, a router DRC violation or a negative slack
+fails (status 2).
+"""
+
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    with open(path, encoding="utf-8", errors="replace") as f:
+        return f.read().splitlines()
+
+
+SUMMARY_RULES = [
+    (re.compile(r"^(nets|unrouted|cells|macros) (\d+)$"), lambda m: (m.group(1), int(m.group(2)))),
+    (re.compile(r"^(area|core_area) (-?[0-9.]+)$"), lambda m: (m.group(1), float(m.group(2)))),
+    (re.compile(r"^(setup|hold) (WC|BC) (-?[0-9.]+|INF|-INF) (-?[0-9.]+)$"),
+     lambda m: (f"{m.group(1)}_{m.group(2)}", (float(m.group(3).replace("INF", "inf")), float(m.group(4))))),
+]
+
+
+def parse_summary(path):
+    values = {}
+    for lineno, line in enumerate(read_lines(path), 1):
+        for rule, value in SUMMARY_RULES:
+            m = rule.match(line)
+            if m:
+                key, item = value(m)
+                values[key] = item
+                break
+        else:
+            raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
+    wanted = ["nets", "unrouted", "cells", "macros", "area", "core_area"]
+    wanted += [f"{check}_{corner}" for check in ("setup", "hold") for corner in CORNERS]
+    for key in wanted:
+        if key not in values:
+            raise ReportError(f"{path}: no {key}")
+    return values
+
+
+# the detailed router writes one entry per violation, an empty file when clean
+DRC_RULES = [
+    re.compile(r"^\s*violation type: .+$"),
+    re.compile(r"^\s*srcs:.*$"),
+    re.compile(r"^\s*bbox = \( -?[0-9.]+, -?[0-9.]+ \) - \( -?[0-9.]+, -?[0-9.]+ \) on Layer \S+$"),
+    re.compile(r"^\s*$"),
+]
+
+
+def parse_drc(path):
+    count = 0
+    for lineno, line in enumerate(read_lines(path), 1):
+        if not any(rule.match(line) for rule in DRC_RULES):
+            raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
+        if "violation type:" in line:
+            count += 1
+    return count
+
+
+def parse_route_log(path):
+    """violations after the last iteration of the detailed router"""
+    last = None
+    done = False
+    for line in read_lines(path):
+        m = re.match(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$", line)
+        if m:
+            last = int(m.group(1))
+        if line.startswith("[INFO DRT-0198] Complete detail routing."):
+            done = True
+    if not done or last is None:
+        raise ReportError(f"{path}: detailed routing did not complete")
+    return last
+
+
+def unit_row(build, unit):
+    name = f"unit_{unit}"
+    work = os.path.join(build, f"pnr_{unit}")
+    reports = os.path.join(work, "reports", "asap7", name, "base")
+    logs = os.path.join(work, "logs", "asap7", name, "base")
+    values = parse_summary(os.path.join(reports, "lh_pnr_summary.txt"))
+    drc = parse_drc(os.path.join(reports, "5_route_drc.rpt"))
+    logged = parse_route_log(os.path.join(logs, "5_2_route.log"))
+    if drc != logged:
+        raise ReportError(f"{unit}: {drc} violations in the DRC report, {logged} in the router log")
+    values["drc"] = drc
+    return values
+
+
+def slack(value):
+    return "none" if value == float("inf") else f"{value:.1f}"
+
+
+def main(argv):
+    if len(argv) < 3:
+        print(__doc__.strip().splitlines()[2], file=sys.stderr)
+        return 1
+    build = argv[1]
+    header = ("unit", "cells", "macros", "area um2", "nets", "unrouted", "DRC",
+              "setup WC", "hold WC", "setup BC", "hold BC", "result")
+    print(" | ".join(header))
+    status = 0
+    for unit in argv[2:]:
+        try:
+            v = unit_row(build, unit)
+        except ReportError as error:
+            print(f"{unit} | error: {error}")
+            status = 1
+            continue
+        slacks = [v[f"{check}_{corner}"][0] for corner in CORNERS for check in ("setup", "hold")]
+        met = v["unrouted"] == 0 and v["drc"] == 0 and all(s >= 0 for s in slacks)
+        if not met and status == 0:
+            status = 2
+        row = [unit, str(v["cells"]), str(v["macros"]), f"{v['area']:.1f}", str(v["nets"]),
+               str(v["unrouted"]), str(v["drc"])] + [slack(s) for s in slacks]
+        row.append("met" if met else "not met")
+        print(" | ".join(row))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
