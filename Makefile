@@ -138,9 +138,11 @@ synth-unit:
 	@test -n "$(UNIT)" || (echo "synth-unit needs UNIT"; exit 1)
 	LH_UNIT=$(UNIT) syn/synth.sh
 
-# layout unit by unit, for example make pnr UNIT=lh_ref; without UNIT every
-# unit of PNR_UNITS in turn, then one table (outside CI)
-PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr
+# layout unit by unit at full size, for example make pnr UNIT=lh_ref, outside CI;
+# without UNIT every unit of PNR_UNITS in turn, then one table. The list holds
+# the units of up to 40,000 cells, because lh_axi, lh_mit and lh_sched are
+# larger than the flow routes on the build machine.
+PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr lh_rh lh_bank lh_ecc
 pnr:
 	@if [ -n "$(UNIT)" ]; then \
 		LH_UNIT=$(UNIT) syn/pnr.sh; \
