@@ -110,9 +110,39 @@ output 30% of the cycle.
 `FLOW_HOME`), times the netlist at the slow corner on data pins and prints
 cells and area by unit, macros, worst and total negative slack and the failing
 paths by start and end point. `LH_BUILD` chooses the full build (default) or
-the reduced build, and the same `syn/config.mk` and `syn/lehira.sdc` will
-drive `make pnr`. The work folder is `build/synth_full` or
+the reduced build. The work folder is `build/synth_full` or
 `build/synth_reduced`. It runs outside CI.
+
+`make pnr` places and routes the block unit by unit, because the reduced
+build is far past 40,000 cells and past what the flow routes on the build
+machine (about 30,000 cells an hour, and 18 GB at 60,000 cells). Each unit is
+synthesized at its full-build size and taken through the stock OpenROAD flow
+(floorplan, placement, clock tree, routing and final report) under
+`syn/config.mk` and `syn/unit.sdc`, with the same design override as
+`make synth-unit`. `make pnr UNIT=NAME` lays out one unit in `build/pnr_NAME`,
+and `make pnr` lays out in turn every unit of up to 40,000 cells (`PNR_UNITS`:
+lh_map, lh_ref, lh_phy, lh_csr, lh_rh, lh_bank and lh_ecc), then prints the
+table. lh_axi, lh_mit and lh_sched are not laid out. `syn/pnr_report.py`
+reads the reports of each unit and fails on a missing report or figure, on a
+line it cannot read, and on an unrouted net, a router DRC violation or a
+negative slack. Setup and hold slack are taken at the slow (WC) and fast (BC)
+corners with the parasitics extracted from the routed layout. `syn/unit.sdc`
+gives every input and output a separate maximum and minimum delay, so hold is
+timed at every port at both corners.
+
+`make gate` runs the gate-level tests outside CI (needs `FLOW_HOME`, Icarus
+Verilog and Verilator). `make gate-reset` simulates the netlist of
+`make synth LH_BUILD=reduced` (`GATE_NETLIST` can name another) in Icarus with
+the ASAP7 cell models and the fakeregfile models of `dv/models`. Every flop
+starts at X, reset is held for 32 cycles, and for 256 cycles after its release
+every control output must be known. The control outputs are `irq`,
+`s_apb_pready` and `s_apb_pslverr`, the `awready`, `wready`, `bvalid`,
+`arready` and `rvalid` of each port, and `cmd0`, `cmd1` (all 36 bits, because
+unused fields are zero) and `wdata_valid` of each subchannel.
+`make gate-NAME` runs the unit testbench of a laid-out unit on its routed
+netlist in Verilator (NAME is lh_map or lh_csr). Verilator 5.052 accepts the
+ASAP7 cell models, UDP tables included, and ignores their specify blocks, so
+the stock models are used.
 
 ## Results
 
