@@ -194,7 +194,7 @@ this RTL before the age-cap order of the picks, and the earlier ones of the
 RTL before this round's scheduler, insertion and refresh changes. In the full
 build every path inside the block meets 320 MHz, lh_sched included, and only
 the APB read path from `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata`
-fails under the block's port budget. Layout has not been run. Line and branch coverage are not run yet.
+fails under the block's port budget. Line and branch coverage are not run yet.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -213,6 +213,36 @@ fails under the block's port budget. Layout has not been run. Line and branch co
 | lh_phy, one copy | none set | 11,849 cells, worst slack +1,347.7 ps | `make synth-unit UNIT=lh_phy` |
 | lh_ref, one copy | none set | 1,041 cells, worst slack +912.5 ps | `make synth-unit UNIT=lh_ref` |
 | lh_map, one copy | none set | 679 cells, worst slack +1,709.0 ps | `make synth-unit UNIT=lh_map` |
+
+Layout on ASAP7 at 320 MHz, unit by unit at full-build size under
+`syn/unit.sdc`. The target of every unit is every net routed, no router DRC
+violation and no negative setup or hold slack at either corner. Cells exclude
+tap cells and fillers, and the area is that of the placed cells. Slacks are in
+ps.
+
+| unit | cells | area (um2) | routed nets | unrouted | DRC | setup WC | hold WC | setup BC | hold BC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| lh_map | 874 | 113.4 | 1,022 | 0 | 0 | +1,799.6 | +8.7 | +1,989.2 | +28.7 | `make pnr UNIT=lh_map` |
+
+lh_ref, lh_phy and lh_csr were queued behind other heavy jobs and have not
+been laid out. lh_rh, lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or
+more each) have not been run. lh_axi (58,382 cells), lh_mit and lh_sched are
+past the 40,000 cells that `make pnr` takes and are not laid out.
+
+Gate-level tests:
+
+| test | netlist | simulator | result | make target |
+|---|---|---|---|---|
+| lh_map unit testbench (`lh_map_full`) | routed lh_map | Verilator 5.052, ASAP7 cell models | passes | `make gate-lh_map` |
+| reset from X, every control output known for 256 cycles | reduced build | Icarus Verilog 13.0 | not run, the reduced netlist was not ready | `make gate-reset` |
+| lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052 | not run, no layout | `make gate-lh_csr` |
+
+The same reset testbench passes on the reduced-build RTL in Icarus (no
+unknown control output in 256 cycles), which was run by hand to check the
+testbench. No top-level test has been run on a netlist. The top-level
+testbench reads internal signals of the RTL in several modes and binds its
+checkers to RTL modules, and a Verilator build of the reduced netlist was
+not tried, so the unit testbench of a routed unit stands in for it.
 
 ## Known issues
 
@@ -320,9 +350,13 @@ Other known weaknesses and gaps:
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
-- `make pnr`, the gate-level test and `make coverage` are not written yet,
-  so no layout, gate-level or coverage figure exists. The scheduler's
-  starvation bound is not stated as a number nor proved.
+- `make coverage` is not written yet, so no coverage figure exists. The
+  scheduler's starvation bound is not stated as a number nor proved.
+- Layout covers lh_map only, and the sign-off of the block by layout is not
+  met: six units that fit `make pnr` have not been laid out, and lh_axi,
+  lh_mit and lh_sched are past its size. The gate-level reset test of the
+  reduced build has not been run, and no top-level test has been run on a
+  netlist.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
