@@ -3,6 +3,8 @@ ASAP7_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog
 ASAP7_CELLS = $(wildcard $(ASAP7_VERILOG)/stdcell/asap7sc7p5t_*.v)
 GATE_NETLIST ?= $(BUILD)/synth_reduced/results/asap7/lehira_reduced/base/1_2_yosys.v
 GATE_UNITS ?= lh_map
+# loading the reduced netlist alone takes Icarus several minutes, past the limit of run_test.sh
+GATE_RESET_TIMEOUT ?= 3600
 
 # the cell models carry specify blocks and mix timescales with the testbench
 GATE_VFLAGS := --binary --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
@@ -23,8 +25,14 @@ gate-reset:
 	@iverilog -g2005 -DLH_REDUCED -I$(RTLDIR) -s tb_lh_gate_reset -o $(BUILD)/gate_reset/sim.vvp \
 		dv/gate/tb_lh_gate_reset.v $(GATE_NETLIST) $(ASAP7_CELLS) dv/models/fakeregfile_*.v \
 		> $(BUILD)/gate_reset/build.log 2>&1 || (grep -v "^.*: sorry: ifnone" $(BUILD)/gate_reset/build.log | tail -20; exit 1)
-	@BUILD=$(BUILD) scripts/run_test.sh gate_reset vvp -n $(BUILD)/gate_reset/sim.vvp; \
-		grep -q PASS $(BUILD)/results/gate_reset
+	@mkdir -p $(BUILD)/results
+	@timeout $(GATE_RESET_TIMEOUT) vvp -n $(BUILD)/gate_reset/sim.vvp > $(BUILD)/gate_reset/run.log 2>&1; \
+		if grep -q "^TEST PASSED" $(BUILD)/gate_reset/run.log; then \
+			echo PASS > $(BUILD)/results/gate_reset; echo "PASS gate_reset"; \
+		else \
+			echo FAIL > $(BUILD)/results/gate_reset; echo "FAIL gate_reset (log $(BUILD)/gate_reset/run.log)"; \
+			tail -20 $(BUILD)/gate_reset/run.log; exit 1; \
+		fi
 
 # gate_unit(unit, top, sources): the unit's own testbench on its routed netlist, in Verilator
 define gate_unit
