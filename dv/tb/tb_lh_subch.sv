@@ -103,6 +103,7 @@ module tb_lh_subch;
   logic [1:0] rate;
   logic [12:0] rh_t;
   logic [12:0] rh_l;
+  logic [1:0] rh_radius;
 
   // port side
   logic [PORTS-1:0] rd_voq_valid;
@@ -178,7 +179,7 @@ module tb_lh_subch;
       .cfg_page_idle_close(cfg_page_idle_close),
       .rate(rate),
       .cfg_map_row_bits(5'd16),
-      .cfg_rh_radius(2'd1),
+      .cfg_rh_radius(rh_radius),
       .cfg_rh_t(rh_t),
       .cfg_rh_l(rh_l),
       .cfg_rh_prob(16'h0800),
@@ -1529,6 +1530,35 @@ module tb_lh_subch;
     drain("mit_faw", 40000);
   endtask
 
+  // a chosen number of banks of rank 0, spread over the bank groups, each alternate two rows
+  // under closed page at a threshold of 16 and a radius of 2. Round-robin traffic brings every
+  // bank to its trigger within one round, so all of them wait for mitigation ACTs together
+  // while T_FAW of 64 lets the rank take four ACTs per window.
+  task automatic mode_mit_faw_banks();
+    int banks;
+    if (!$value$plusargs("banks=%d", banks)) banks = 16;
+    $display("mit_faw_banks: %0d banks of rank 0", banks);
+    ports_done = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      fork
+        automatic int port = p;
+        begin
+          for (int i = 0; i < 400; i++) begin
+            int n;
+            int k;
+            wait_room(port, 4);
+            n = i * PORTS + port;
+            k = n % banks;
+            void'(add_read(port, make_addr(0, k % BGS, k / BGS, 64 + 4 * ((n / banks) % 2), n % 128), 0));
+          end
+          ports_done++;
+        end
+      join_none
+    end
+    while (ports_done < PORTS) tick();
+    drain("mit_faw_banks", 60000);
+  endtask
+
   // ports 0 to 2 keep rank 0 busy with row misses to bank indices 1 to 3 under closed page,
   // and port 3 hammers two rows of bank group 0, bank 0 at a threshold of 16. A same-bank
   // refresh of index 0 that reaches its bound must still issue, and the mitigation of bank 0
@@ -1595,6 +1625,7 @@ module tb_lh_subch;
     rate = 2'd0;
     rh_t = 13'd2048;
     rh_l = 13'd512;
+    rh_radius = 2'd1;
   endtask
 
   task automatic config_refresh(bit fgr, bit sb_en, int postpone, int pullin, int refi, int refi2,
@@ -1668,6 +1699,13 @@ module tb_lh_subch;
         rh_t = 13'd16;
         rh_l = 13'd8;
       end
+      "mit_faw_banks": begin
+        cfg_page_policy = 2'd2;
+        cfg_t_faw = 8'd64;
+        rh_t = 13'd16;
+        rh_l = 13'd8;
+        rh_radius = 2'd2;
+      end
       "ref_busy_rank": begin
         cfg_page_policy = 2'd2;
         rh_t = 13'd16;
@@ -1711,6 +1749,7 @@ module tb_lh_subch;
       "act_rate": mode_act_rate();
       "scrub": mode_scrub();
       "mit_faw": mode_mit_faw();
+      "mit_faw_banks": mode_mit_faw_banks();
       "ref_busy_rank": mode_ref_busy_rank();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
