@@ -934,47 +934,73 @@ sampling rate (at most 2 · RADIUS · p mitigation ACTs per demand ACT).
 Mitigation bound. The PRE of an entry's last victim issues at most B_MIT
 cycles after the ACT that raised its trigger, with
 
-B_MIT = 8 + T_WR + T_RAS + T_RP + V · (T_RC + T_RAS + T_RP + T_FAW + 2 +
-N_MIT · (2 + T_RRD_S + T_RRD_L)) + R
+  B_MIT = 8 + T_WR + T_RAS + T_RP + V · D + R
+
+  D = T_RC + T_RAS + T_RP + 2 + 4 · N_MIT + 2 · H
+
+  H = ⌈N_MIT · T_RRD_L / 4⌉ · T_FAW + N_MIT · T_RRD_L · (T_RRD_S + T_RRD_L)
 
 where V is the number of victim rows served by its bank from that ACT to the
 entry's retirement (of entries ahead of it and its own, widening included),
 N_MIT the largest number of banks of the subchannel with mitigation work in
 that time, and R the cost of refresh. Each REFAB of the bank's rank in that
-time adds T_RFC1 + T_RP + T_RAS + T_WR + 8 to R, and each REFSB of the bank's
-index adds T_RFCSB + T_RP + T_RAS + T_WR + 8. Every other REFAB, REFSB or
-PREAB of the subchannel in that time adds 1, because a refresh at its bound
-and the precharge of its rank take the row slot ahead of mitigation. A bank
-with mitigation work is precharged as soon as ``T_RAS`` allows and ahead of
-mitigation ACTs, so the bound needs no extra term for small ``T_RAS``.
+time adds 2 · (T_RFC1 + T_RP + T_RAS + T_WR + 8) + T_FAW to R, and each REFSB
+of the bank's index adds 2 · (T_RFCSB + T_RP + T_RAS + T_WR + 8) + T_FAW.
+Every other REFAB, REFSB or PREAB of the subchannel adds 3 + T_RRD_S +
+T_RRD_L + T_FAW. The timing values are those programmed, in controller
+cycles, and T_RRD_S is at least 1.
 
-The bound is argued from the request order, not proved. Take one victim ACT
-of a bank X. Its bank's own timing is met no later than T_RC + T_RAS + T_RP
-after the ACT before it, with the PRE in between. Every bank ahead of X in the
-request order takes at most one mitigation ACT before X does, because that ACT
-moves it behind X, so at most N_MIT - 1 banks go first. A bank behind X, and a
-demand ACT, take the row slot only in a cycle in which X is not ready. Once
-X's own timing is met, ``T_RRD_S`` and ``T_FAW`` hold back every bank of its
-rank alike, so only ``T_RRD_L`` after an ACT to X's bank group lets another
-bank pass X, and such a pass holds X back for at most ``T_RRD_S`` more. Each
-bank ahead of X thus costs X its ACT slot, the PRE of its bank, ``T_RRD_L``
-and ``T_RRD_S``, and the four-activate window adds ``T_FAW``, which gives the
-victim term of B_MIT. The PRE of a bank that passed X can take the row slot
-once X is ready, and the argument does not charge it separately, which is one
-reason why it is not a proof. With round-robin order the bound did not follow
-at all, because a bank that ``T_RRD_L`` or ``T_FAW`` held back at its turn
-could be passed by every other bank again.
+The bound follows from the order of the row slot and the request order among
+banks. Take one mitigation ACT of a bank X in rank K and bank group G, and
+the ACT of X before it. For the first victim of an entry, the constant term
+covers the closing of X after its demand use instead. Write N for N_MIT.
 
-The argument is weakest when ``T_FAW`` is long against ``T_RRD_S``. Banks of
-one rank that all wait for mitigation ACTs then take them at four per
-``T_FAW``, and a bank behind k others of its rank waits about
-(k + 1) · ``T_FAW`` / 4 cycles. That exceeds one victim term once
-``T_FAW`` / 4 is larger than 2 + ``T_RRD_S`` + ``T_RRD_L`` and k is large
-enough to use up the slack of the own-timing terms. With ``T_FAW`` 64 and the
-other timing at its reset values, 11 banks of one rank with mitigation work at
-once are enough. A bank of the other rank can also pass X again every
-``T_RC`` while X waits, and each pass puts one more PRE ahead of X. Neither
-case has been seen in simulation, and no corrected bound is given yet.
+* Own timing. X is precharged as soon as ``T_RAS`` allows. Only a refresh
+  command at its bound, a PREAB, or the PRE of another bank with mitigation
+  work can take the row slot ahead of it. No ACT issues while such a PRE is
+  ready, so no bank opens meanwhile and at most N - 1 of them go first. X's
+  own timing is met ``T_RP`` after its PRE, and not before ``T_RC`` after its
+  previous ACT. Call that cycle t0.
+* Rank timing. From t0, X is held only by ``T_RRD_S``, ``T_RRD_L`` and
+  ``T_FAW`` of rank K, or by a refresh. An ACT to rank K after t0 is either
+  the mitigation ACT of a bank ahead of X in the request order, or a pass. At
+  most N - 1 banks are ahead, because each moves behind X with its ACT. A pass
+  needs a cycle in which X is held and the passing bank is not. ``T_RRD_S``
+  and ``T_FAW`` hold every bank of rank K alike, so a pass to rank K lies
+  within ``T_RRD_L`` of an ACT to group G. After t0 only banks ahead make ACTs
+  to group G, because a bank of group G behind X is held exactly as X is.
+  Counting the last ACT to G before t0, there are at most N such windows,
+  each with at most ``T_RRD_L`` - 1 passes. With X's own ACT, rank K takes at
+  most N · ``T_RRD_L`` ACTs from t0. Each of them waits for rank timing at
+  most ``T_RRD_S`` + ``T_RRD_L`` after the ACT before it and at most
+  ``T_FAW`` after the fourth before it, so X is held by rank timing for at
+  most H cycles.
+* Row slot. In a cycle in which X is not held, its ACT issues unless a
+  refresh command at its bound, a PREAB, a mitigation ACT of a bank ahead or
+  the PRE of a bank with mitigation work takes the row slot. Every such PRE
+  closes a bank that was open at t0 (at most N - 1), that a bank ahead opened
+  (at most N - 1), or that a pass opened. A pass takes the row slot in a
+  cycle in which X is held, so there are no more passes than held cycles.
+  Demand commands come after mitigation ACTs in the row slot and never take
+  it while X can issue.
+
+D adds these up: the own timing, 4 · N for the PREs and ACTs counted by N,
+the held cycles and as many PREs of passes (2 · H), and 2 for the issue
+register cycle of X's own PRE and the cycle of X's own widening trigger, in
+which X is not offered. A refresh of X's rank or of X's index holds X through
+the closing of its banks and tRFC. The banks that pass X during that time can
+fill the four-activate window, which costs one more ``T_FAW`` after it, and
+their PREs are again no more than its cycles. Any other refresh command or
+PREAB takes the row slot for one cycle and masks the ACTs of its rank in the
+next, in which one bank can pass X, take one ACT of rank K and later one PRE.
+
+With ``T_FAW`` long against ``T_RRD_S``, the four-activate window sets the
+pace. Banks of one rank that all wait for mitigation ACTs then take them at
+four per ``T_FAW``, so a bank behind k others of its rank waits about
+(k + 1) · ``T_FAW`` / 4 cycles for each victim, which the ``T_FAW`` part of
+H covers. With round-robin order instead of the request order no bound
+followed at all, because a bank that ``T_RRD_L`` or ``T_FAW`` held back at
+its turn could be passed by every other bank again.
 
 Choosing T and L
 ~~~~~~~~~~~~~~~~

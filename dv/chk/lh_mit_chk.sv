@@ -35,6 +35,8 @@ module lh_mit_chk #(
     input logic [     BANKS-1:0] bank_open,
     input logic [     BANKS-1:0] head_ready,
     input logic                  mit_valid,
+    input logic [ `LH_CMD_W-1:0] mit_cmd,
+    input logic [BANKS*BANKS-1:0] ahead,
     input logic                  mit_idle
 );
 
@@ -88,12 +90,15 @@ module lh_mit_chk #(
   longint worst_time;
   longint worst_bound;
   int busy_banks;
+  int busy_most;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mit_acts <= 0;
       now <= 0;
+      busy_most <= 0;
     end else begin
       if (row_act && cmd0_mit) mit_acts <= mit_acts + 1;
+      if (busy_banks > busy_most) busy_most <= busy_banks;
       now <= now + 1;
     end
   end
@@ -141,13 +146,20 @@ module lh_mit_chk #(
                $countones(hist_open[k] & hist_busy[k]), hist_urgent[k], hist_offer[k]);
     end
   endfunction
+  longint worst_gap;
+  longint worst_gap_busy;
   initial begin
     worst_time = 0;
     worst_bound = 0;
+    worst_gap = 0;
+    worst_gap_busy = 0;
   end
-  final
-    $display("lh_mit_chk: %m issued %0d mitigation ACTs, longest entry %0d cycles from trigger ACT to last PRE (B_MIT %0d)",
-             mit_acts, worst_time, worst_bound);
+  final begin
+    $display("lh_mit_chk: %m issued %0d mitigation ACTs, at most %0d banks with mitigation work, longest entry %0d cycles from trigger ACT to last PRE (B_MIT %0d)",
+             mit_acts, busy_most, worst_time, worst_bound);
+    $display("lh_mit_chk: %m longest wait between mitigation ACTs of one entry %0d cycles, with N_MIT %0d (victim term %0d)",
+             worst_gap, worst_gap_busy, victim_term(worst_gap_busy));
+  end
 
   // refresh commands and the cost that each adds to the mitigation bound
   wire row_refab = (row_op == `LH_OP_REFAB);
@@ -157,10 +169,12 @@ module lh_mit_chk #(
   wire row_rank = cmd0[`LH_C_RANK];
   longint refab_cost;
   longint refsb_cost;
-  longint victim_cost;
-  assign refab_cost = longint'(cfg_t_rfc1) + longint'(cfg_t_rp) + longint'(cfg_t_ras) + longint'(cfg_t_wr) + 8;
-  assign refsb_cost = longint'(cfg_t_rfcsb) + longint'(cfg_t_rp) + longint'(cfg_t_ras) + longint'(cfg_t_wr) + 8;
-  assign victim_cost = longint'(cfg_t_rc) + longint'(cfg_t_ras) + longint'(cfg_t_rp) + longint'(cfg_t_faw) + 2;
+  longint close_cost;
+  assign close_cost = longint'(cfg_t_rp) + longint'(cfg_t_ras) + longint'(cfg_t_wr) + 8;
+  assign refab_cost = 2 * (longint'(cfg_t_rfc1) + close_cost) + longint'(cfg_t_faw);
+  assign refsb_cost = 2 * (longint'(cfg_t_rfcsb) + close_cost) + longint'(cfg_t_faw);
+  longint other_cost;
+  assign other_cost = 3 + longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l) + longint'(cfg_t_faw);
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mit_idle |-> (queue_count == '0))
@@ -177,14 +191,63 @@ module lh_mit_chk #(
 
   wire row_ref = (row_op == `LH_OP_REFAB) || (row_op == `LH_OP_REFSB);
 
-  function automatic longint mit_bound(longint victims, longint busy, longint refreshes);
-    return 8 + longint'(cfg_t_wr) + longint'(cfg_t_ras) + longint'(cfg_t_rp) +
-        victims * (longint'(cfg_t_rc) + longint'(cfg_t_ras) + longint'(cfg_t_rp) +
-                   longint'(cfg_t_faw) + 2 +
-                   busy * (2 + longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l))) +
-        refreshes * (longint'(cfg_t_rfc1) + longint'(cfg_t_rp) + longint'(cfg_t_ras) +
-                     longint'(cfg_t_wr) + 8);
+  // one victim term of B_MIT for a given N_MIT
+  function automatic longint victim_term(longint busy);
+    longint acts = busy * longint'(cfg_t_rrd_l);
+    longint hold = ((acts + 3) / 4) * longint'(cfg_t_faw) + acts * (longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l));
+    return longint'(cfg_t_rc) + longint'(cfg_t_ras) + longint'(cfg_t_rp) + 2 + 4 * busy + 2 * hold;
   endfunction
+
+  function automatic longint mit_bound(longint victims, longint busy, longint refresh_cost);
+    return 8 + longint'(cfg_t_wr) + longint'(cfg_t_ras) + longint'(cfg_t_rp) + victims * victim_term(busy) +
+        refresh_cost;
+  endfunction
+
+  // request order, kept as the cycle and index of each bank's last join
+  localparam int OWED_W = 64;
+  longint join_key[BANKS];
+  logic [BANKS-1:0] join_now;
+  logic [BANKS*BANKS-1:0] ahead_expected;
+  logic [BANKS-1:0] offer_ready;
+  logic [BANK_IDX_W-1:0] first_ready;
+  longint first_key;
+  logic first_found;
+  wire [5:0] offer_wide = {mit_cmd[`LH_C_RANK], mit_cmd[`LH_C_BG+:3], mit_cmd[`LH_C_BANK+:2]};
+  wire [BANK_IDX_W-1:0] offer_bank = offer_wide[BANK_IDX_W-1:0];
+
+  always_comb begin
+    for (int i = 0; i < BANKS; i++) begin
+      join_now[i] = (row_act && cmd0_mit && (row_bank == BANK_IDX_W'(i))) ||
+          (trig_valid && !trig_widen && (trig_bank == BANK_IDX_W'(i)) && (queue_count[i*3+:3] == 3'd0));
+      for (int j = 0; j < BANKS; j++) ahead_expected[i*BANKS+j] = (i != j) && (join_key[j] < join_key[i]);
+    end
+    offer_ready = head_ready & act_allowed;
+    first_ready = '0;
+    first_key = 0;
+    first_found = 1'b0;
+    for (int i = 0; i < BANKS; i++) begin
+      if (offer_ready[i] && (!first_found || (join_key[i] < first_key))) begin
+        first_ready = BANK_IDX_W'(i);
+        first_key = join_key[i];
+        first_found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < BANKS; i++) begin
+      if (!rst_n) join_key[i] <= longint'(i);
+      else if (join_now[i]) join_key[i] <= (now + 1) * longint'(BANKS) + longint'(i);
+    end
+  end
+
+  a_order_state :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead == ahead_expected)
+  else $error("lh_mit_chk: request order of the queues differs from the order of joins");
+
+  a_offer_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (|offer_ready) |-> mit_valid && offer_bank == first_ready)
+  else $error("lh_mit_chk: offer of bank %0d, first ready bank in request order %0d", offer_bank, first_ready);
 
   // per bank: room, stall rule, busy masking and victim order
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -274,46 +337,24 @@ module lh_mit_chk #(
     longint victims_q[$];
     longint busy_rec_q[$];
     longint refresh_q[$];
-    int row_q[$];
-    logic [3:0] owed_q[$];
     logic [2:0] served_hist;
     wire bank_rank = (RANKS > 1) ? row_wide[BANK_IDX_W-1] : 1'b0;
     wire my_rank = (RANKS > 1) ? BANK_INDEX[BANK_IDX_W-1] : 1'b0;
-    wire rank_refresh = row_ref && (bank_rank == my_rank);
-
-    // victims at offsets -2, -1, +1 and +2 from the aggressor, inside the radius and the bank
-    function automatic logic [3:0] victims_of(int aggressor);
-      longint limit = longint'(1) << cfg_row_bits;
-      logic [3:0] owed = '0;
-      owed[0] = (cfg_radius >= 2) && (aggressor >= 2);
-      owed[1] = (aggressor >= 1);
-      owed[2] = (longint'(aggressor) + 1 < limit);
-      owed[3] = (cfg_radius >= 2) && (longint'(aggressor) + 2 < limit);
-      return owed;
-    endfunction
-
-    function automatic int offset_of(int aggressor, int victim);
-      case (victim - aggressor)
-        -2: return 0;
-        -1: return 1;
-        1: return 2;
-        2: return 3;
-        default: return -1;
-      endcase
-    endfunction
+    wire own_refab = row_refab && (bank_rank == my_rank);
+    wire own_refsb = row_refsb && (bank_rank == my_rank) && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]);
+    wire other_refresh = (row_ref || row_preab) && !own_refab && !own_refsb;
+    longint refresh_cost;
+    assign refresh_cost = own_refab ? refab_cost : own_refsb ? refsb_cost : other_refresh ? other_cost : 0;
 
     logic retire_late;
-    logic retire_owed;
     logic head_late;
 
     always_comb begin
       retire_late = 1'b0;
-      retire_owed = 1'b0;
       head_late = 1'b0;
       if (born_q.size() != 0) begin
         retire_late = retired &&
             (cycle - 1 - born_q[0] > mit_bound(victims_q[0], busy_rec_q[0], refresh_q[0]));
-        retire_owed = retired && (owed_q[0] != 4'd0);
         head_late = !retired &&
             (cycle - born_q[0] > mit_bound(victims_q[0] + 1, busy_rec_q[0], refresh_q[0]));
       end
@@ -325,8 +366,6 @@ module lh_mit_chk #(
         victims_q.delete();
         busy_rec_q.delete();
         refresh_q.delete();
-        row_q.delete();
-        owed_q.delete();
         served_hist <= '0;
       end else begin
         served_hist <= {served_hist[1:0], mit_act};
@@ -335,24 +374,17 @@ module lh_mit_chk #(
           void'(victims_q.pop_front());
           void'(busy_rec_q.pop_front());
           void'(refresh_q.pop_front());
-          void'(row_q.pop_front());
-          void'(owed_q.pop_front());
         end
         foreach (born_q[e]) begin
           if (mit_act) victims_q[e] = victims_q[e] + 1;
           if (busy_banks > busy_rec_q[e]) busy_rec_q[e] = busy_banks;
-          if (rank_refresh) refresh_q[e] = refresh_q[e] + 1;
-        end
-        if (mit_act && (row_q.size() != 0) && (offset_of(row_q[0], int'(row_row)) >= 0)) begin
-          owed_q[0][offset_of(row_q[0], int'(row_row))] = 1'b0;
+          refresh_q[e] = refresh_q[e] + refresh_cost;
         end
         if (trig_here && !trig_widen) begin
           born_q.push_back(cycle - 3);
           victims_q.push_back(longint'(served_hist[0]) + longint'(served_hist[1]) + longint'(mit_act));
           busy_rec_q.push_back(busy_banks);
           refresh_q.push_back(0);
-          row_q.push_back(int'(trig_row));
-          owed_q.push_back(victims_of(int'(trig_row)));
         end
       end
     end
@@ -372,7 +404,7 @@ module lh_mit_chk #(
     // closing term as well before the first one
     // N_MIT is the largest number of busy banks since the gap began, as in the bound
     longint last_event;
-    longint gap_refreshes;
+    longint gap_refresh_cost;
     int gap_busy;
     int gap_busy_now;
     logic gap_first;
@@ -381,27 +413,34 @@ module lh_mit_chk #(
     always_ff @(posedge clk) begin
       if (!rst_n || mit_act || (count == 3'd0)) begin
         last_event <= cycle;
-        gap_refreshes <= 0;
+        gap_refresh_cost <= 0;
         gap_busy <= busy_banks;
         gap_first <= !rst_n || (count == 3'd0);
       end else begin
-        if (rank_refresh) gap_refreshes <= gap_refreshes + 1;
+        gap_refresh_cost <= gap_refresh_cost + refresh_cost;
         gap_busy <= gap_busy_now;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && reset_done && mit_act && !gap_first && (cycle - last_event > worst_gap)) begin
+        worst_gap = cycle - last_event;
+        worst_gap_busy = gap_busy_now;
       end
     end
 
     always_comb begin
       gap_busy_now = (busy_banks > gap_busy) ? busy_banks : gap_busy;
       gap_late = (count != 3'd0) &&
-          (cycle - last_event > mit_bound(1, gap_busy_now, gap_refreshes) -
+          (cycle - last_event > mit_bound(1, gap_busy_now, gap_refresh_cost) -
            (gap_first ? 0 : 8 + longint'(cfg_t_wr) + longint'(cfg_t_rp)));
     end
 
     a_victim_gap :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !gap_late)
     else begin
-      $display("lh_mit_chk: bank %0d gap from %0d (first %0b), %0d refreshes, %0d busy banks at most", b,
-               now - (cycle - last_event), gap_first, gap_refreshes, gap_busy_now);
+      $display("lh_mit_chk: bank %0d gap from %0d (first %0b), refresh cost %0d, %0d busy banks at most", b,
+               now - (cycle - last_event), gap_first, gap_refresh_cost, gap_busy_now);
       dump_history(b, now - (cycle - last_event));
       $error("lh_mit_chk: bank %0d waits past one victim term for its next mitigation ACT", b);
     end
@@ -410,13 +449,99 @@ module lh_mit_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !retire_late)
     else $error("lh_mit_chk: bank %0d entry retired after the mitigation bound", b);
 
-    a_victims_served :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !retire_owed)
-    else $error("lh_mit_chk: bank %0d entry retired with a victim not activated", b);
-
     a_progress :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !head_late)
     else $error("lh_mit_chk: bank %0d head entry overdue", b);
+
+    // rows each entry still owes, as a mask around its trigger row
+    // a waiting entry keeps only its row, and its victims are formed with the radius active
+    // when it becomes the head, as the queue does
+    wire rtl_retire = u_mit.g_bank[b].retire;
+    wire [`LH_ROW_W:0] rtl_low = u_mit.g_bank[b].low_reg;
+    wire [`LH_ROW_W-1:0] rtl_high = u_mit.g_bank[b].high_reg;
+    wire rtl_skip = u_mit.g_bank[b].skip_reg;
+    wire [2:0] count_after = count - 3'(rtl_retire);
+    wire push_here = trig_here && !trig_widen;
+    wire widen_here = trig_here && trig_widen;
+    int shadow_row[DEPTH];
+    int owed_base;
+    logic [OWED_W-1:0] owed_mask;
+    logic owed_outside;
+    logic waiting_wrong;
+
+    function automatic logic [OWED_W-1:0] victim_mask(int row, int base);
+      logic [OWED_W-1:0] mask = '0;
+      longint limit = longint'(1) << cfg_row_bits;
+      for (int d = -2; d <= 2; d++) begin
+        int victim = row + d;
+        if ((d != 0) && (d <= int'(cfg_radius)) && (-d <= int'(cfg_radius)) && (victim >= 0) &&
+            (longint'(victim) < limit)) begin
+          if ((victim - base < 0) || (victim - base >= OWED_W))
+            $error("lh_mit_chk: bank %0d victim %0d beyond the owed mask at %0d", b, victim, base);
+          else mask[victim-base] = 1'b1;
+        end
+      end
+      return mask;
+    endfunction
+
+    always_comb begin
+      owed_outside = 1'b0;
+      for (int r = 0; r < OWED_W; r++) begin
+        if ((count != 3'd0) && owed_mask[r] &&
+            ((owed_base + r < int'(rtl_low)) || (owed_base + r > int'(rtl_high)) ||
+             (rtl_skip && (owed_base + r == int'(u_mit.g_bank[b].aggressor_reg[0])))))
+          owed_outside = 1'b1;
+      end
+      waiting_wrong = 1'b0;
+      for (int q = 1; q < DEPTH; q++) begin
+        if ((q < int'(count)) && (int'(u_mit.g_bank[b].aggressor_reg[q]) != shadow_row[q])) waiting_wrong = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed_mask <= '0;
+        owed_base <= 0;
+        for (int q = 0; q < DEPTH; q++) shadow_row[q] <= 0;
+      end else begin
+        automatic logic [OWED_W-1:0] mask = owed_mask;
+        if (widen_here) mask = mask | victim_mask(int'(trig_row), owed_base);
+        if (mit_act && (int'(row_row) >= owed_base) && (int'(row_row) < owed_base + OWED_W))
+          mask[int'(row_row)-owed_base] = 1'b0;
+        owed_mask <= mask;
+        if (rtl_retire) begin
+          for (int q = 0; q < DEPTH - 1; q++) shadow_row[q] <= shadow_row[q+1];
+          if (count > 3'd1) begin
+            owed_base <= shadow_row[1] - OWED_W / 2;
+            owed_mask <= victim_mask(shadow_row[1], shadow_row[1] - OWED_W / 2);
+          end
+        end
+        if (push_here) begin
+          shadow_row[count_after] <= int'(trig_row);
+          if (count_after == 3'd0) begin
+            owed_base <= int'(trig_row) - OWED_W / 2;
+            owed_mask <= victim_mask(int'(trig_row), int'(trig_row) - OWED_W / 2);
+          end
+        end
+      end
+    end
+
+    a_victims_served :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) rtl_retire |-> owed_mask == '0)
+    else $error("lh_mit_chk: bank %0d entry retired with a victim not activated", b);
+
+    a_owed_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !owed_outside)
+    else $error("lh_mit_chk: bank %0d owes a row outside its head range", b);
+
+    a_waiting_owed :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !waiting_wrong)
+    else $error("lh_mit_chk: bank %0d waiting entry lost its trigger row", b);
+
+    a_serve_head :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     mit_act |-> count != 3'd0 && {1'b0, row_row} == rtl_low)
+    else $error("lh_mit_chk: bank %0d mitigation ACT of row %0d without a head or off its low end", b, row_row);
 
     // mitigation bound, per queued entry from its trigger ACT to the last PRE before it retires
     wire rank_here = (RANKS < 2) || (row_rank == BANK_INDEX[BANK_IDX_W-1]);
@@ -438,9 +563,7 @@ module lh_mit_chk #(
         entries <= 0;
       end else begin
         automatic int held = entries;
-        if (row_refab && rank_here) refresh_total <= refresh_total + refab_cost;
-        if (row_refsb && rank_here && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]))
-          refresh_total <= refresh_total + refsb_cost;
+        refresh_total <= refresh_total + refresh_cost;
         if (mit_act) victim_total <= victim_total + 1;
         if (closed_here) last_close <= now;
         for (int e = 0; e <= DEPTH; e++) if (busy_banks > entry_busy[e]) entry_busy[e] <= busy_banks;
@@ -450,10 +573,7 @@ module lh_mit_chk #(
           longint bound;
           victims = victim_total - entry_victims[0];
           elapsed = last_close - entry_act[0];
-          bound = 8 + longint'(cfg_t_wr) + longint'(cfg_t_ras) + longint'(cfg_t_rp) +
-              victims * (victim_cost + longint'(entry_busy[0]) *
-                         (2 + longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l))) +
-              refresh_total - entry_refresh[0];
+          bound = mit_bound(victims, longint'(entry_busy[0]), refresh_total - entry_refresh[0]);
           if (elapsed > bound)
             $error("lh_mit_chk: bank %0d entry of %0d victims ends %0d cycles after its trigger ACT, B_MIT %0d", b,
                    victims, elapsed, bound);
@@ -513,5 +633,7 @@ bind lh_subch lh_mit_chk u_lh_mit_chk (
     .bank_open(u_mit.bank_open),
     .head_ready(u_mit.head_ready),
     .mit_valid(u_mit.mit_valid),
+    .mit_cmd(u_mit.mit_cmd),
+    .ahead(u_mit.ahead),
     .mit_idle(mit_idle)
 );
