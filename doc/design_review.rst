@@ -4,12 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. They worked concrete cases
 through it and reported the faults that they could show. A second reading of
-the plan added the cases numbered R1 to R6, and case 13 was found in
-simulation of the built design. Each row gives the failing case, its
-severity, the fix, and the test or run that covers it. A test named in a
-row that is marked planned belongs to a unit that is not built yet, and the
-rule it checks is already in the specification. A test marked failing is in
-the known-issues list.
+the plan added the cases numbered R1 to R6, case 13 was found in simulation of
+the built design, and case 14 by reasoning about the mitigation bound. Each
+row gives the failing case, its severity, the fix, and the test or run that
+covers it. A test named in a row that is marked planned belongs to a unit
+that is not built yet, and the rule it checks is already in the
+specification. A test marked failing is in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -127,12 +127,25 @@ the known-issues list.
      - missed bound, late refresh; false failure
      - REFSB readiness is masked only by an ACT or PRE to its own bank index,
        or by another row command to the rank. The refreshes that now issue
-       take the row slot ahead of mitigation, so B_MIT charges one cycle for
-       every other REFAB, REFSB or PREAB of the subchannel. The per-victim
+       take the row slot ahead of mitigation, so B_MIT charges every other
+       REFAB, REFSB or PREAB of the subchannel. The per-victim
        check takes N_MIT as the most banks with mitigation work since the
        last mitigation ACT, as the bound defines it.
      - ``subch_ref_busy_rank``, ``subch_mit_faw``, ``top_rh_refresh_bound``,
        ``top_rh_benign`` (failing, see the known issues)
+   * - 14
+     - With ``T_FAW`` 64 and the other timing at its reset values, 11 or more
+       banks of one rank that all wait for mitigation ACTs take them at four
+       per ``T_FAW``. A bank behind k others of its rank waits about
+       (k + 1) · ``T_FAW`` / 4 cycles per victim, more than the victim term of
+       B_MIT, which charged one ``T_FAW`` per victim and nothing for the PRE
+       of a bank that passes.
+     - missed bound
+     - B_MIT counts the ACTs that rank timing lets through ahead of the bank
+       from the request order, charges one ``T_FAW`` per four of them, and
+       charges a PRE for every bank that passes. The arbitration is
+       unchanged.
+     - ``subch_mit_faw11``, ``subch_mit_faw16``
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The

@@ -223,11 +223,14 @@ reason, and CI reports them as skipped. At the time of writing:
   test counts as an error, and since the same-bank refresh fix below it no
   longer stops at the bound check but runs past the 900-second limit of
   `scripts/run_test.sh`, so its end has not been seen.
-- The mitigation bound is argued from the request order among banks, not
-  proved with the real arbitration. The argument does not charge the PRE of a
-  bank that passes another, and by reasoning it fails with a long `T_FAW`
-  (64 at the reset values of the other timing) and 11 or more banks of one
-  rank with mitigation work. That case has not been run.
+- The mitigation bound is argued from the row slot order and the request
+  order among banks, not proved with the real arbitration. The former bound
+  did not charge the PRE of a bank that passes another nor more than one
+  four-activate window per victim, which by reasoning fails with `T_FAW` 64
+  and 11 or more banks of one rank with mitigation work. The bound now counts
+  the ACTs that rank timing lets through ahead of a bank, one `T_FAW` per
+  four of them, and a PRE for every pass, which makes it loose. The
+  top-level scoreboard still checks the former, tighter terms.
 - `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
   with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
   sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
@@ -264,8 +267,8 @@ Other known weaknesses and gaps:
   to the other bank indices of its rank (`make test-subch_ref_busy_rank`),
   which kept a bank with mitigation work waiting past the mitigation bound.
   REFSB readiness is now masked only by an ACT or PRE to its own index, and
-  the mitigation bound charges one cycle for every other refresh command of
-  the subchannel. The per-victim check of `lh_mit_chk` now takes N_MIT over
+  the mitigation bound charges every other refresh command of the
+  subchannel. The per-victim check of `lh_mit_chk` now takes N_MIT over
   the whole wait (`make test-subch_mit_faw`).
 - lh_mit did not shrink: keeping a victim range for the head entry only saves
   area, but the request order of the offer adds 2,016 flops, and the per-bank
