@@ -230,7 +230,10 @@ reason, and CI reports them as skipped. At the time of writing:
   and 11 or more banks of one rank with mitigation work. The bound now counts
   the ACTs that rank timing lets through ahead of a bank, one `T_FAW` per
   four of them, and a PRE for every pass, which makes it loose. The
-  top-level scoreboard still checks the former, tighter terms.
+  top-level scoreboard still checks the former, tighter terms. Neither the
+  corrected bound in `lh_mit_chk` nor its new twins of the `lh_mit` proof
+  have been run in a subchannel or top-level test, and `subch_mit_faw11`
+  and `subch_mit_faw16` have not been run.
 - `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
   with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
   sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
