@@ -20,11 +20,29 @@ die() {
 }
 
 # fixed operator list, the first operator found in the code part of the line wins
+# parenthesized groups of parameters, macros and numbers alone are elaboration constants and
+# are masked, so an operator inside one is never mutated, and a select on one is passed over
 mutate() {
   LINE="$1" perl -e '
     my $line = $ENV{LINE};
     my ($code, $comment) = ($line, "");
     ($code, $comment) = ($1, $2) if $line =~ m{^(.*?)(//.*)$};
+
+    # mask constant groups, innermost first, a group holding a signal keeps the groups around it live
+    my $work = $code;
+    my $mask = $code;
+    while ($work =~ /\(([^()]*)\)/) {
+      my ($from, $to, $inner) = ($-[0], $+[0], $1);
+      (my $bare = $inner) =~ s/\d*\x27[sS]?[bdhoBDHO][0-9a-fA-F_xXzZ]+//g;
+      my $port = (substr($code, 0, $from) =~ /\.\w+\s*$/);
+      my $live = $port || ($bare =~ /[a-z\x02]/);
+      my $fill = $live ? "\x02" : "\x01";
+      substr($work, $from, $to - $from) = $fill x ($to - $from);
+      substr($mask, $from, $to - $from) = "\x01" x ($to - $from) unless $live;
+    }
+    # a select on a constant keeps one branch at elaboration, so neither side is a fault
+    exit 1 if $mask =~ /\x01\s*\?/;
+
     my @ops = (
       [qr/==/, "!="],
       [qr/!=/, "=="],
@@ -44,13 +62,18 @@ mutate() {
     );
     for my $op (@ops) {
       my ($re, $to) = @$op;
-      if ($code =~ s/$re/$to/) {
+      if ($mask =~ $re) {
+        substr($code, $-[0], $+[0] - $-[0]) = $to;
         print $code . $comment;
         exit 0;
       }
     }
     # condition swap of a simple ternary
-    if ($code =~ s/\?\s*([^?:;\[\]()]+?)\s*:\s*([^?:;\[\]()]+?)\s*([;)])/? $2 : $1$3/ && $1 ne $2) {
+    if ($mask =~ /\?\s*([^?:;\[\]()\x01]+?)\s*:\s*([^?:;\[\]()\x01]+?)\s*([;)])/ && $1 ne $2) {
+      my ($a_from, $a_to, $b_from, $b_to) = ($-[1], $+[1], $-[2], $+[2]);
+      my ($first, $second) = (substr($code, $a_from, $a_to - $a_from), substr($code, $b_from, $b_to - $b_from));
+      substr($code, $b_from, $b_to - $b_from) = $first;
+      substr($code, $a_from, $a_to - $a_from) = $second;
       print $code . $comment;
       exit 0;
     }
@@ -104,6 +127,18 @@ candidates() {
   } continue { if (eof) { close ARGV; @live = (1); @taken = (); $header = 0; $unused = 0; }' "$@"
 }
 
+# with MUTANT_SINCE set, only lines changed after that commit (git blame marks older ones with ^)
+since_filter() {
+  if [ -z "${MUTANT_SINCE:-}" ]; then
+    cat
+    return
+  fi
+  local file line
+  while IFS=$'\t' read -r file line; do
+    git blame -s -L "$line,$line" "$MUTANT_SINCE.." -- "$file" | grep -q '^\^' || printf '%s\t%s\n' "$file" "$line"
+  done
+}
+
 next_id() {
   local last
   last=$(tail -n +2 "$TABLE" | cut -f1 | sed 's/^m//' | sort -n | tail -1)
@@ -145,7 +180,7 @@ cmd_draw() {
     picked+=("$kind"$'\t'"$file"$'\t'"$line"$'\t'"$text"$'\t'"$new")
     if [ "$kind" = control ]; then got_control=$((got_control + 1)); else got_data=$((got_data + 1)); fi
     [ $((got_control + got_data)) -lt "$count" ] || break
-  done < <(candidates "${files[@]}" | shuf --random-source="$source")
+  done < <(candidates "${files[@]}" | since_filter | shuf --random-source="$source")
 
   # one kind ran out, so fill from the other
   if [ $((got_control + got_data)) -lt "$count" ]; then
@@ -161,7 +196,7 @@ cmd_draw() {
       [ "$new" != "$text" ] || continue
       picked+=("$(kind_of "$text")"$'\t'"$file"$'\t'"$line"$'\t'"$text"$'\t'"$new")
       [ ${#picked[@]} -lt "$count" ] || break
-    done < <(candidates "${files[@]}" | shuf --random-source="$source")
+    done < <(candidates "${files[@]}" | since_filter | shuf --random-source="$source")
   fi
 
   local row id
