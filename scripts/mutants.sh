@@ -6,6 +6,7 @@ cd "$(dirname "$0")/.." || exit 2
 TABLE=dv/mutants/table.tsv
 UNITS=dv/mutants/units.txt
 WAIVERS=dv/mutants/waivers.tsv
+RETIRED=dv/mutants/retired.tsv
 WORK=${MUTANT_WORK:-build/mutants}
 JOBS=${MUTANT_JOBS:-2}
 TIMEOUT=${MUTANT_TIMEOUT:-300}
@@ -427,11 +428,33 @@ cmd_run() {
   printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
 }
 
+# the row's line still holds its old text
+line_present() {
+  local row file line old
+  row=$(awk -F'\t' -v id="$1" 'NR > 1 && $1 == id' "$TABLE")
+  IFS=$'\t' read -r _ _ file line _ old _ _ <<< "$row"
+  [ -n "$row" ] && [ "$(sed -n "${line}p" "$file" 2>/dev/null)" = "$old" ]
+}
+
 cmd_ci() {
   [ -f "$UNITS" ] || die "no $UNITS"
-  local ids id result bad=0
-  mapfile -t ids < <(awk -F'\t' 'NR == FNR { if ($0 !~ /^#/ && NF) units[$1] = 1; next }
-    FNR > 1 && ($2 in units) { print $1 }' "$UNITS" "$TABLE")
+  [ -f "$RETIRED" ] || die "no $RETIRED"
+  local ids skipped id result bad=0
+
+  # waived and retired rows are proved equivalent, so only their lines are checked and they do not run
+  mapfile -t skipped < <(awk -F'\t' 'FNR > 1 { print $1 }' "$WAIVERS" "$RETIRED" | sort -u)
+  for id in "${skipped[@]}"; do
+    if line_present "$id"; then
+      echo "not run: $id, $(awk -F'\t' -v id="$id" '$1 == id { print (NF == 3) ? "retired, replaced by " $2 : "waived" }' \
+        "$WAIVERS" "$RETIRED" | head -1)"
+    else
+      echo "note: $id GONE, the row leaves the table"
+    fi
+  done
+
+  mapfile -t ids < <(awk -F'\t' 'FILENAME == ARGV[1] { if (FNR > 1) skip[$1] = 1; next }
+    FILENAME == ARGV[2] { if ($0 !~ /^#/ && NF) units[$1] = 1; next }
+    FNR > 1 && ($2 in units) && !($1 in skip) { print $1 }' <(printf '%s\n' id "${skipped[@]}") "$UNITS" "$TABLE")
   cmd_run "${ids[@]}"
   for id in "${ids[@]}"; do
     result=$(cat "$WORK/$id/result" 2>/dev/null || echo MISSING)
@@ -439,12 +462,8 @@ cmd_ci() {
       KILLED) ;;
       GONE | NOBUILD) echo "note: $id $result, the row leaves the table" ;;
       SURVIVED)
-        if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$WAIVERS" 2>/dev/null; then
-          echo "waived: $id"
-        else
-          echo "survivor: $id"
-          bad=1
-        fi
+        echo "survivor: $id"
+        bad=1
         ;;
       *)
         echo "error: $id $result"
