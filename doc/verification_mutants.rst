@@ -50,6 +50,20 @@ continuation lines. Rows drawn before this rule (m030 is one) stay in the
 table. The rule changes the candidate list, so a later draw of a unit takes
 other lines than an earlier draw would have.
 
+A parenthesized group that holds only parameters, macros and numbers (such as
+```LH_RANKS > 1``) is an elaboration constant. The operators below are never
+applied inside such a group, and a line that selects on one with ``?`` is
+passed over, because the select keeps one branch at elaboration and a fault on
+either side of it is either equivalent or lies in the branch that the build
+drops. A group that is a port connection (``.rd_en(1'b1)``) stays live. m001
+and m016 were drawn before this rule and stay in the table.
+
+``MUTANT_SINCE`` names a commit, and the draw then keeps only the lines that
+``git blame`` shows as changed after it. The chipkill rows m043 and m044 were
+drawn with ``MUTANT_SINCE=51a5f37``, the commit that drew the first
+``lh_ecc`` rows, so they fall on the erasure decoding, device marking and
+error-log address lines that came later.
+
 The candidate lines are shuffled by ``shuf`` with a random source made from the
 unit name alone, so a draw can be repeated. Lines are taken in that order. A
 line to which no operator applies is passed over. The first operator of the
