@@ -320,7 +320,8 @@ run_one() {
 }
 
 # a row's mutant against the rtl: eqy in the full and the reduced build, or a miter with the
-# row's own environment assumptions (dv/mutants/equiv/ID.sv) proved by sby
+# row's own environment assumptions (dv/mutants/equiv/ID.sv) proved by sby, in the build that
+# MUTANT_PROVE_DEFINES selects (-DLH_REDUCED)
 cmd_prove() {
   local id=$1 row file line old new dir top build defs files result=EQUIVALENT
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$TABLE")
@@ -348,7 +349,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I. --top ${id}_miter $id.sv $top.v ${top}_mutant.v
+read_slang -I. ${MUTANT_PROVE_DEFINES:-} --top ${id}_miter $id.sv $top.v ${top}_mutant.v
 prep -top ${id}_miter
 
 [files]
