@@ -161,13 +161,23 @@ asserts that every output matches from the first reset on, and is proved by
 sby with ``abc pdr``. Only a finished proof of every partition or of the miter
 counts, and anything else is reported ``NOTPROVED``.
 
-=====  ==========================================  ==========
-row    proof                                       result
-=====  ==========================================  ==========
-m016   eqy, full and reduced build                 equivalent
-m026   sby miter, no entry found while run is low  equivalent
-m030   eqy, full and reduced build                 equivalent
-=====  ==========================================  ==========
+``MUTANT_PROVE_DEFINES`` passes defines to the miter's read, and
+``-DLH_REDUCED`` proves it in the reduced build. The full-build miter of m041
+did not finish its AIG conversion in 20 minutes, because the two copies of
+``lh_sched_row`` hold 64 banks of idle counters and predictors.
+
+=====  ====================================================  ==============================
+row    proof                                                 result
+=====  ====================================================  ==============================
+m016   eqy, full and reduced build                           equivalent
+m026   sby miter, no entry found while init done is low      equivalent, full build (17 s)
+m030   eqy, full and reduced build                           equivalent
+m041   sby miter, no PRE in the cycle after a reset cycle    equivalent, reduced build
+                                                             (1,352 s)
+=====  ====================================================  ==============================
+
+The m026 and m041 proofs were run on the RTL of this table. m016 and m030
+were not proved again.
 
 CI
 --
@@ -175,83 +185,139 @@ CI
 ``scripts/mutants.sh ci`` runs the rows of the units listed in
 ``dv/mutants/units.txt``, one unit name per line. A unit joins the list in the
 same change in which its own tests first pass and every one of its rows is
-killed or waived. The command fails if a row is ``SURVIVED`` without a
-waiver, or ``TIMEOUT``, ``BASEFAIL`` or ``NOTEST``. A survivor gets a new test
-or is proved equivalent. At most two rows may be waived in
+killed, waived or retired. The command fails if a row is ``SURVIVED`` or
+``TIMEOUT``, ``BASEFAIL`` or ``NOTEST``. A survivor gets a new test or is
+proved equivalent. At most two rows may be waived in
 ``dv/mutants/waivers.tsv``, which holds an id and a reason per line, and a
-waiver is only given to a proved-equivalent or unkillable row. CI does not
+waiver is only given to a proved-equivalent or unkillable row.
+
+A row that is proved equivalent when both waivers are taken is a drawing
+defect. It is retired in ``dv/mutants/retired.tsv`` (id, replacing row and
+reason), stays in the table and is not counted as live, and the script draws a
+replacement row on the same unit. Waived and retired rows do not run in CI.
+CI only checks that their lines still hold the old text, and it does not
 repeat the proofs.
+
+A row names the test that killed it first, so that CI stops after one run.
+The smallest testbench that kills a row is preferred, and a subchannel test
+over a top-level one.
+
+``lh_scrub`` and ``lh_csr_ras`` are units of their own rather than parts of
+``lh_ecc`` and ``lh_csr``. ``draw`` takes the files ``rtl/UNIT*.v``, so a draw
+for ``lh_csr`` would also take lines of ``lh_csr_pm``, ``lh_csr_rh`` and
+``lh_csr_ras``, and ``lh_csr_pm`` is a unit of its own for the same reason.
+``lh_scrub`` has its own testbench (``tb_lh_scrub``), on which its rows run in
+seconds, and it can join CI independently of ``lh_ecc``. The rows of
+``lh_csr_ras`` run on ``tb_lh_csr``, which binds the error-log checker
+``lh_csr_ras_chk``. The erasure decoding, device marking and error-log address
+lines sit in ``rtl/lh_ecc*.v`` and stay in ``lh_ecc``.
 
 Results
 -------
 
-The table holds 35 rows. m016 and m030 are proved equivalent, m026 is
-equivalent as long as init done does not fall without a reset, and m034 is
-argued equivalent without a proof, so 31 rows are live. Every live row was
-killed when it was last run.
+The table holds 44 rows, m001 to m049, of which m002, m004, m006, m025 and
+m032 have left it, 22 in control and 22 in data logic. Two rows are waived and
+two are retired, so 40 rows are live, and one of them (m034) survives.
 
-The rows were run on the committed RTL with ``scripts/mutants.sh run`` and
-``one``. A kill names the test that failed first and what stopped it. Bound
-checkers are those of ``dv/chk``, compiled into the test.
+==========  ====  ====  =======  ======  ==========  ========  ===
+unit        rows  live  killed   waived  retired     survivor  CI
+==========  ====  ====  =======  ======  ==========  ========  ===
+lh_map      2     2     2                                      yes
+lh_csr      2     2     2                                      yes
+lh_csr_pm   2     2     2                                      yes
+lh_csr_ras  2     2     2                                      yes
+lh_ecc      4     4     4                                      yes
+lh_axi      5     5     5                                      yes
+lh_ref      2     2     2                                      yes
+lh_phy      2     2     2                                      yes
+lh_bank     4     3     3        m016                          yes
+lh_rh       5     4     4        m030                          yes
+lh_pm       2     2     2                                      yes
+lh_scrub    2     2     2                                      yes
+lh_sched    6     4     not run          m026, m041            no
+lh_mit      4     4     3                            m034      no
+==========  ====  ====  =======  ======  ==========  ========  ===
 
-=====  =========  =======  ==========  ==================================================
-id     unit       kind     result      test and cause
-=====  =========  =======  ==========  ==================================================
-m001   lh_map     data     not rerun   runs in CI with ``lh_map_reduced``
-m003   lh_csr     control  not rerun   runs in CI with ``lh_csr``
-m005   lh_csr     control  not rerun   runs in CI with ``lh_csr``
-m007   lh_ecc     data     not rerun   runs in CI with ``lh_ecc``
-m008   lh_map     control  not rerun   runs in CI with ``lh_map_full``
-m009   lh_ecc     control  not rerun   runs in CI with ``lh_ecc``
-m010   lh_axi     data     not rerun   runs in CI with ``lh_axi_bursts``
-m011   lh_axi     control  not rerun   runs in CI with ``lh_axi_bursts``
-m012   lh_axi     control  not rerun   runs in CI with ``lh_axi_bursts``
-m013   lh_axi     control  not rerun   runs in CI with ``lh_axi_bursts``
-m014   lh_axi     data     not rerun   runs in CI with ``lh_axi_bursts``
-m015   lh_bank    data     KILLED      ``subch_act_rate``, cycle watchdog
-                                       (``subch_closes`` passes)
-m016   lh_bank    control  SURVIVED    equivalent (eqy), waived
-m017   lh_bank    control  KILLED      ``subch_act_rate``, activate rate below
-                                       the ideal (``subch_closes`` passes)
-m018   lh_ref     control  KILLED      ``subch_ref_ab``, ``a_sb_bank_idle`` of
-                                       ``lh_ref_chk`` (``subch_ref_sb`` passes)
-m019   lh_ref     data     KILLED      ``subch_ref_idle``, ``a_due_pull_ok`` of
-                                       ``lh_ref_chk`` (``subch_ref_sb`` passes)
-m020   lh_phy     control  KILLED      ``subch_phy_err``, ``a_init_done`` of
-                                       ``lh_phy_chk``
-m021   lh_phy     data     KILLED      ``subch_phy_err``, ``a_event_cause`` of
-                                       ``lh_phy_chk``
-m022   lh_sched   control  KILLED      ``subch_random``, merge line ownership
-                                       check of ``lh_sched_chk``
-m023   lh_sched   data     KILLED      ``subch_random``, merge line ownership
-                                       check of ``lh_sched_chk``
-m024   lh_sched   data     KILLED      ``subch_random``, cycle watchdog
-m026   lh_sched   control  SURVIVED    equivalent under an assumption (sby
-                                       miter), not waived
-m027   lh_rh      data     KILLED      ``lh_rh_random``, event outputs against
-                                       the C model
-m028   lh_rh      data     KILLED      ``lh_rh_random``, trigger against the C
-                                       model
-m029   lh_rh      data     KILLED      ``lh_rh_random``, outputs in reset
-m030   lh_rh      data     SURVIVED    equivalent (eqy), waived
-m031   lh_mit     data     KILLED      ``lh_mit_order``, offer of the wrong bank
-m033   lh_mit     data     KILLED      ``lh_mit_order``, ``bank_hold`` against
-                                       the model
-m034   lh_mit     control  SURVIVED    equivalent by reasoning, not proved,
-                                       not waived
-m035   lh_bank    control  KILLED      ``subch_ref_ab``, ``a_rest_readiness`` of
-                                       ``lh_bank_chk`` in the first cycle
-m036   lh_rh      control  KILLED      ``lh_rh_random``, ``a_word_expected`` of
-                                       ``lh_rh_chk``
-m037   lh_pm      data     KILLED      ``lh_pm_random``, ``rank_close`` against
-                                       the model
-m038   lh_pm      control  KILLED      ``lh_pm_random``, request, close and gate
-                                       enable against the model
-m039   lh_csr_pm  data     KILLED      ``lh_pm_random``, read-only flag of the
-                                       first register read
-m040   lh_csr_pm  control  KILLED      ``lh_pm_saturate``, counter read after
-                                       saturation (the other five modes pass)
-=====  =========  =======  ==========  ==================================================
+A live row is one that is neither waived nor retired. m034 is counted as live
+because it is not proved equivalent. The rows were run on the committed RTL
+with ``scripts/mutants.sh run`` and ``one``. A kill names the test that failed
+first and what stopped it. Bound checkers are those of ``dv/chk``, compiled
+into the test. Rows marked "not rerun" were killed when they were last run and
+were not run again for this table, because their lines did not move.
+
+=====  ==========  =======  ==========  ==================================================
+id     unit        kind     result      test and cause
+=====  ==========  =======  ==========  ==================================================
+m001   lh_map      data     not rerun   ``lh_map_reduced``
+m003   lh_csr      control  not rerun   ``lh_csr``
+m005   lh_csr      control  not rerun   ``lh_csr``
+m007   lh_ecc      data     not rerun   ``lh_ecc``
+m008   lh_map      control  not rerun   ``lh_map_full``
+m009   lh_ecc      control  not rerun   ``lh_ecc``
+m010   lh_axi      data     not rerun   ``lh_axi_bursts``
+m011   lh_axi      control  not rerun   ``lh_axi_bursts``
+m012   lh_axi      control  not rerun   ``lh_axi_bursts``
+m013   lh_axi      control  not rerun   ``lh_axi_bursts``
+m014   lh_axi      data     not rerun   ``lh_axi_bursts``
+m015   lh_bank     data     not rerun   ``subch_act_rate``, cycle watchdog
+m016   lh_bank     control  waived      equivalent (eqy)
+m017   lh_bank     control  not rerun   ``subch_act_rate``, activate rate below
+                                        the ideal
+m018   lh_ref      control  not rerun   ``subch_ref_ab``, ``a_sb_bank_idle`` of
+                                        ``lh_ref_chk``
+m019   lh_ref      data     not rerun   ``subch_ref_idle``, ``a_due_pull_ok`` of
+                                        ``lh_ref_chk``
+m020   lh_phy      control  not rerun   ``subch_phy_err``, ``a_init_done`` of
+                                        ``lh_phy_chk``
+m021   lh_phy      data     not rerun   ``subch_phy_err``, ``a_event_cause`` of
+                                        ``lh_phy_chk``
+m022   lh_sched    control  not run     ``subch_random`` build did not finish
+m023   lh_sched    data     not run     ``subch_random`` build did not finish
+m024   lh_sched    data     not run     ``subch_random`` build did not finish
+m026   lh_sched    control  retired     equivalent under an assumption (sby
+                                        miter), replaced by m041
+m027   lh_rh       data     not rerun   ``lh_rh_random``, event outputs against
+                                        the C model
+m028   lh_rh       data     not rerun   ``lh_rh_random``, trigger against the C
+                                        model
+m029   lh_rh       data     not rerun   ``lh_rh_random``, outputs in reset
+m030   lh_rh       data     waived      equivalent (eqy)
+m031   lh_mit      data     KILLED      ``lh_mit_order``, offer of the wrong bank
+                                        at cycle 66
+m033   lh_mit      data     KILLED      ``lh_mit_order``, ``bank_hold`` against
+                                        the model at cycle 9
+m034   lh_mit      control  SURVIVED    ``lh_mit_order`` and ``lh_mit_random``
+                                        pass, equivalent by reasoning, not proved
+m035   lh_bank     control  not rerun   ``subch_ref_ab``, ``a_rest_readiness`` of
+                                        ``lh_bank_chk`` in the first cycle
+m036   lh_rh       control  not rerun   ``lh_rh_random``, ``a_word_expected`` of
+                                        ``lh_rh_chk``
+m037   lh_pm       data     not rerun   ``lh_pm_random``, ``rank_close`` against
+                                        the model
+m038   lh_pm       control  not rerun   ``lh_pm_random``, request, close and gate
+                                        enable against the model
+m039   lh_csr_pm   data     not rerun   ``lh_pm_random``, read-only flag of the
+                                        first register read
+m040   lh_csr_pm   control  not rerun   ``lh_pm_saturate``, counter read after
+                                        saturation
+m041   lh_sched    data     retired     equivalent under an assumption (sby
+                                        miter, reduced build), replaced by m049
+m042   lh_mit      control  KILLED      ``lh_mit_order``, no offer where the
+                                        model offers a bank, at cycle 64
+m043   lh_ecc      data     KILLED      ``lh_ecc``, ``a_read_addr`` of
+                                        ``lh_ecc_chk``
+m044   lh_ecc      control  KILLED      ``lh_ecc``, event type against the model
+                                        and ``a_event_type`` of ``lh_ecc_chk``
+m045   lh_scrub    control  KILLED      ``lh_scrub``, ``a_request_interval`` of
+                                        ``lh_scrub_chk``
+m046   lh_scrub    data     KILLED      ``lh_scrub``, ``a_no_stale_write`` of
+                                        ``lh_scrub_chk``
+m047   lh_csr_ras  control  KILLED      ``lh_csr``, ``a_first_empty_count`` of
+                                        ``lh_csr_ras_chk``
+m048   lh_csr_ras  data     KILLED      ``lh_csr``, PSLVERR on reads of mapped
+                                        registers
+m049   lh_sched    data     not run     ``subch_random`` build did not finish
+=====  ==========  =======  ==========  ==================================================
 
 m016 turns ``RANKS > 1`` into ``RANKS >= 1`` in the local parameter
 ``OTHER_RANK``. The parameter is read only in the ``RANKS > 1`` branch of a
@@ -307,22 +373,6 @@ word ignores the index there, so the PHY ports do not change, but the bound
 checker of ``lh_ref`` requires the index to be 0 outside same-bank mode, and
 ``subch_ref_ab`` runs in that mode.
 
-The rows of ``lh_mit`` follow their lines after the head-only victim range
-and the request order of the offer. The request order removed the round-robin
-pointer whose reset value m032 mutated, so m032 left the table, and the script
-drew m034 for ``lh_mit`` in its place. Their tests are the modes of the unit
-testbench ``tb_lh_mit``, ``lh_mit_order`` first, because its rounds make banks
-join in a shuffled order and offer them with a choice of banks. m031 and m033
-were killed by ``lh_mit_order`` within its first 70 cycles.
-
-m034 resets ``mit_stage2_reg`` to ones. That register only delays the retire
-of a head entry while a mitigation ACT is still being counted, and in the
-first cycle after reset, the only cycle in which the mutant differs, no queue
-holds an entry, so no output can differ. No miter has been written for it yet,
-so the row is not proved equivalent, and two waivers are already taken. The
-rows of ``lh_mit`` therefore stay out of CI until m034 is proved equivalent or
-the unit gets a further live row.
-
 ``lh_pm`` and ``lh_csr_pm`` had no rows before m037 to m040. Their tests are
 the modes of ``tb_lh_pm`` that share one build. m040 makes an event counter
 wrap to zero where it should saturate at all ones. The counters are 32 bits
@@ -331,39 +381,63 @@ and m040 survived. ``lh_pm_saturate`` loads every counter just below all ones
 by hierarchical reference, counts it into saturation and reads it back, which
 kills m040.
 
+m041 resets ``conflict_close_reg`` of ``lh_sched_row`` to ones. The register
+is cleared in the first cycle after reset because ``closing_reg`` resets to
+zero, and it is read only together with a PRE in ``cmd0``. ``lh_sched`` resets
+its issue register to a NOP, so no PRE can meet the mutated value. The miter
+in ``dv/mutants/equiv/m041.sv`` assumes exactly that and proves the outputs
+equal in the reduced build. m041 had been drawn to replace m026, so it is
+retired as well and m049 replaces it.
+
+m034 resets ``mit_stage2_reg`` of ``lh_mit`` to ones. That register only
+delays the retire of a head entry while a mitigation ACT is still being
+counted, and in the first cycle after reset, the only cycle in which the
+mutant differs, no queue holds an entry. It survives every ``tb_lh_mit`` mode
+that names it and is not proved equivalent, so it cannot be retired, and the
+rows of ``lh_mit`` stay out of CI. m042 was drawn for ``lh_mit`` on live logic
+(the ``mit_valid`` reduction of the offer), and ``lh_mit`` can join CI once
+m034 is proved and retired with m042 as its replacement. m031, m033 and m042
+are killed by ``lh_mit_order``, whose rounds make banks join in a shuffled
+order and offer them with a choice of banks.
+
+The chipkill rows m043 to m048 were drawn after erasure decoding, device
+marking, the patrol scrub and the error log were added. m043 stops the address RAM of
+``lh_ecc_addr`` from reading, so a read returns with a stale address.
+m044 swaps the event types of a correction with and without a marked device.
+m045 inverts the zero test of the scrub interval, m046 marks a line dirty only
+for a write seen while the scrub is idle, m047 fills the first-error entry of the log
+when the log is not empty instead of when it is, and m048 reports the
+registers of ``lh_csr_ras`` as unmapped.
+
 CI time
 -------
 
-CI runs the rows of lh_map, lh_csr, lh_ecc, lh_axi, lh_ref, lh_phy, lh_bank,
-lh_rh, lh_pm and lh_csr_pm. The rows of lh_pm and lh_csr_pm run on the small
-power manager testbench and take about ten seconds each with a built binary.
+``make mutants`` runs 32 rows: the rows of the units in ``units.txt`` less
+the two waived and the retired rows. The rows of ``lh_csr_ras``, ``lh_scrub``
+and ``lh_ecc`` run on unit testbenches that build in a few minutes. Only
+``lh_bank``, ``lh_ref`` and ``lh_phy`` need the subchannel testbench in CI,
+and ``lh_sched`` will when it joins. Every such row builds it once with its
+mutant.
 
-lh_sched and lh_mit stay out of CI while their RTL is being changed, and their
-rows were not run again on the current RTL. Apart from that, the rows of
-lh_sched are all killed except m026, which is the third equivalent row and
-cannot be waived while m016 and m030 hold the two waivers. lh_mit waits on
-m034, which survives without a proof.
+A full ``make JOBS=2 mutants`` was started on a clean clone of this branch
+with an empty object cache, before ``lh_sched`` left ``units.txt`` and before
+m041 was retired. It was stopped after 90 minutes, while it was still taking
+the baselines of the units' tests, because the machine was nearly out of memory.
+Its baseline of ``lh_scrub``, a whole scrub pass of 16.8 million cycles, ran
+past the 300-second limit there. In CI the baselines come from ``make test``,
+so this does not recur. The rows of ``lh_sched`` were run alone with ``one``
+and were stopped too, still in verilation of their mutated subchannel builds
+after more than 50 minutes. No time of a whole ``make mutants`` exists.
 
-The time added by lh_ref, lh_phy, lh_bank and lh_rh was measured with
-``MUTANT_JOBS=1 scripts/mutants.sh run`` on their eleven rows, on the shared
-machine at a load average of about 16 and with an empty object cache.
-
-=======================================  ================
+=======================================  ====================================
 step                                     time
-=======================================  ================
-unmutated subchannel build               4 min
-unmutated tracker build                  1 min
-subchannel row, verilation to result     95 s to 130 s
-subchannel row with an activate-rate     231 s and 433 s
-kill (m017, m015)
-tracker row                              19 s to 29 s
-eleven rows with baselines, in all       1723 s
-=======================================  ================
+=======================================  ====================================
+unmutated subchannel build at ``-O0``   830 s
+``subch_random`` on that build            112 s (5,954 cycles)
+``subch_ue``, ``subch_urgency_pass``      10 s and 25 s
+ten unit-bench rows (m031 to m048)      2,959 s, two at a time
+=======================================  ====================================
 
-m015 and m017 spent most of their time in ``subch_act_rate``, which then ran
-to a watchdog of 200,000 cycles. That test now stops at 40,000 cycles, about
-six times a passing run, which takes roughly three minutes off each. With three
-rows at a time under ``make mutants`` the four units add about ten minutes on
-such a load, which makes it unlikely that CI as a whole stays within its 20
-minutes. The whole of ``make mutants`` and of CI was not run.
-
+Every figure here was taken on the shared 8-core machine at a load average
+between 35 and 43, so it is several times what the same step takes on an
+idle machine. The ten-minute aim of ``make mutants`` was not shown to hold.

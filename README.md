@@ -273,15 +273,17 @@ Other known weaknesses and gaps:
 - The per-bank limit of four reads per port applies to reads only. A
   write-based attack on one bank has not been measured, and the Murphi
   ordering model includes neither the limit nor the hold slots.
-- The mutant table has 35 rows. m016 and m030 are equivalent to the RTL
-  (eqy) and take the two waivers, and m035 and m036 were drawn on live lines
-  of the same units to replace them. m026 of lh_sched is equivalent only while
-  init done does not fall without a reset (a miter proved by sby), and m034 of
-  lh_mit survives and is equivalent by reasoning without a proof, so the rows
-  of lh_sched and lh_mit stay out of CI. Their lines are still in place after
-  this round's changes, but the rows were not run again. The rows of the other ten
-  units, lh_pm and lh_csr_pm among them, run in CI. See
-  `doc/verification_mutants.rst`.
+- The mutant table has 44 rows, half in control logic. m016 and m030 are
+  equivalent to the RTL (eqy) and take the two waivers. m026 and its
+  replacement m041 of lh_sched are equivalent under an assumption (sby miters,
+  m041 in the reduced build only) and are retired in favour of m049. m034 of
+  lh_mit survives without a proof, so lh_mit stays out of CI although m031,
+  m033 and the new row m042 are killed by `lh_mit_order`. The chipkill rows
+  m043 to m048 of lh_ecc, lh_scrub and lh_csr_ras are killed by their unit
+  tests and run in CI. m022, m023, m024 and m049 of lh_sched
+  were not run on this RTL, because their subchannel builds did not finish on
+  the loaded machine, so lh_sched stays out of CI. A full `make mutants` run
+  was not completed. See `doc/verification_mutants.rst`.
 - The tracker's reset configuration cannot follow the window rule in the
   reduced build, which would need T of about 16,000, beyond the 13-bit count
   field.
