@@ -432,10 +432,10 @@ after more than 50 minutes. No time of a whole ``make mutants`` exists.
 =======================================  ====================================
 step                                     time
 =======================================  ====================================
-unmutated subchannel build at ``-O0``   830 s
-``subch_random`` on that build            112 s (5,954 cycles)
-``subch_ue``, ``subch_urgency_pass``      10 s and 25 s
-ten unit-bench rows (m031 to m048)      2,959 s, two at a time
+unmutated subchannel build at ``-O0``    830 s
+``subch_random`` on that build           112 s (5,954 cycles)
+``subch_ue``, ``subch_urgency_pass``     10 s and 25 s
+ten unit-bench rows (m031 to m048)       2,959 s, two at a time
 =======================================  ====================================
 
 Every figure here was taken on the shared 8-core machine at a load average
