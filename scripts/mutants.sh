@@ -6,6 +6,7 @@ cd "$(dirname "$0")/.." || exit 2
 TABLE=dv/mutants/table.tsv
 UNITS=dv/mutants/units.txt
 WAIVERS=dv/mutants/waivers.tsv
+RETIRED=dv/mutants/retired.tsv
 WORK=${MUTANT_WORK:-build/mutants}
 JOBS=${MUTANT_JOBS:-2}
 TIMEOUT=${MUTANT_TIMEOUT:-300}
@@ -20,11 +21,29 @@ die() {
 }
 
 # fixed operator list, the first operator found in the code part of the line wins
+# parenthesized groups of parameters, macros and numbers alone are elaboration constants and
+# are masked, so an operator inside one is never mutated, and a select on one is passed over
 mutate() {
   LINE="$1" perl -e '
     my $line = $ENV{LINE};
     my ($code, $comment) = ($line, "");
     ($code, $comment) = ($1, $2) if $line =~ m{^(.*?)(//.*)$};
+
+    # mask constant groups, innermost first, a group holding a signal keeps the groups around it live
+    my $work = $code;
+    my $mask = $code;
+    while ($work =~ /\(([^()]*)\)/) {
+      my ($from, $to, $inner) = ($-[0], $+[0], $1);
+      (my $bare = $inner) =~ s/\d*\x27[sS]?[bdhoBDHO][0-9a-fA-F_xXzZ]+//g;
+      my $port = (substr($code, 0, $from) =~ /\.\w+\s*$/);
+      my $live = $port || ($bare =~ /[a-z\x02]/);
+      my $fill = $live ? "\x02" : "\x01";
+      substr($work, $from, $to - $from) = $fill x ($to - $from);
+      substr($mask, $from, $to - $from) = "\x01" x ($to - $from) unless $live;
+    }
+    # a select on a constant keeps one branch at elaboration, so neither side is a fault
+    exit 1 if $mask =~ /\x01\s*\?/;
+
     my @ops = (
       [qr/==/, "!="],
       [qr/!=/, "=="],
@@ -44,13 +63,18 @@ mutate() {
     );
     for my $op (@ops) {
       my ($re, $to) = @$op;
-      if ($code =~ s/$re/$to/) {
+      if ($mask =~ $re) {
+        substr($code, $-[0], $+[0] - $-[0]) = $to;
         print $code . $comment;
         exit 0;
       }
     }
     # condition swap of a simple ternary
-    if ($code =~ s/\?\s*([^?:;\[\]()]+?)\s*:\s*([^?:;\[\]()]+?)\s*([;)])/? $2 : $1$3/ && $1 ne $2) {
+    if ($mask =~ /\?\s*([^?:;\[\]()\x01]+?)\s*:\s*([^?:;\[\]()\x01]+?)\s*([;)])/ && $1 ne $2) {
+      my ($a_from, $a_to, $b_from, $b_to) = ($-[1], $+[1], $-[2], $+[2]);
+      my ($first, $second) = (substr($code, $a_from, $a_to - $a_from), substr($code, $b_from, $b_to - $b_from));
+      substr($code, $b_from, $b_to - $b_from) = $first;
+      substr($code, $a_from, $a_to - $a_from) = $second;
       print $code . $comment;
       exit 0;
     }
@@ -104,6 +128,18 @@ candidates() {
   } continue { if (eof) { close ARGV; @live = (1); @taken = (); $header = 0; $unused = 0; }' "$@"
 }
 
+# with MUTANT_SINCE set, only lines changed after that commit (git blame marks older ones with ^)
+since_filter() {
+  if [ -z "${MUTANT_SINCE:-}" ]; then
+    cat
+    return
+  fi
+  local file line
+  while IFS=$'\t' read -r file line; do
+    git blame -s -L "$line,$line" "$MUTANT_SINCE.." -- "$file" | grep -q '^\^' || printf '%s\t%s\n' "$file" "$line"
+  done
+}
+
 next_id() {
   local last
   last=$(tail -n +2 "$TABLE" | cut -f1 | sed 's/^m//' | sort -n | tail -1)
@@ -145,7 +181,7 @@ cmd_draw() {
     picked+=("$kind"$'\t'"$file"$'\t'"$line"$'\t'"$text"$'\t'"$new")
     if [ "$kind" = control ]; then got_control=$((got_control + 1)); else got_data=$((got_data + 1)); fi
     [ $((got_control + got_data)) -lt "$count" ] || break
-  done < <(candidates "${files[@]}" | shuf --random-source="$source")
+  done < <(candidates "${files[@]}" | since_filter | shuf --random-source="$source")
 
   # one kind ran out, so fill from the other
   if [ $((got_control + got_data)) -lt "$count" ]; then
@@ -161,7 +197,7 @@ cmd_draw() {
       [ "$new" != "$text" ] || continue
       picked+=("$(kind_of "$text")"$'\t'"$file"$'\t'"$line"$'\t'"$text"$'\t'"$new")
       [ ${#picked[@]} -lt "$count" ] || break
-    done < <(candidates "${files[@]}" | shuf --random-source="$source")
+    done < <(candidates "${files[@]}" | since_filter | shuf --random-source="$source")
   fi
 
   local row id
@@ -284,7 +320,8 @@ run_one() {
 }
 
 # a row's mutant against the rtl: eqy in the full and the reduced build, or a miter with the
-# row's own environment assumptions (dv/mutants/equiv/ID.sv) proved by sby
+# row's own environment assumptions (dv/mutants/equiv/ID.sv) proved by sby, in the build that
+# MUTANT_PROVE_DEFINES selects (-DLH_REDUCED)
 cmd_prove() {
   local id=$1 row file line old new dir top build defs files result=EQUIVALENT
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$TABLE")
@@ -312,7 +349,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I. --top ${id}_miter $id.sv $top.v ${top}_mutant.v
+read_slang -I. ${MUTANT_PROVE_DEFINES:-} --top ${id}_miter $id.sv $top.v ${top}_mutant.v
 prep -top ${id}_miter
 
 [files]
@@ -392,11 +429,33 @@ cmd_run() {
   printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
 }
 
+# the row's line still holds its old text
+line_present() {
+  local row file line old
+  row=$(awk -F'\t' -v id="$1" 'NR > 1 && $1 == id' "$TABLE")
+  IFS=$'\t' read -r _ _ file line _ old _ _ <<< "$row"
+  [ -n "$row" ] && [ "$(sed -n "${line}p" "$file" 2>/dev/null)" = "$old" ]
+}
+
 cmd_ci() {
   [ -f "$UNITS" ] || die "no $UNITS"
-  local ids id result bad=0
-  mapfile -t ids < <(awk -F'\t' 'NR == FNR { if ($0 !~ /^#/ && NF) units[$1] = 1; next }
-    FNR > 1 && ($2 in units) { print $1 }' "$UNITS" "$TABLE")
+  [ -f "$RETIRED" ] || die "no $RETIRED"
+  local ids skipped id result bad=0
+
+  # waived and retired rows are proved equivalent, so only their lines are checked and they do not run
+  mapfile -t skipped < <(awk -F'\t' 'FNR > 1 { print $1 }' "$WAIVERS" "$RETIRED" | sort -u)
+  for id in "${skipped[@]}"; do
+    if line_present "$id"; then
+      echo "not run: $id, $(awk -F'\t' -v id="$id" '$1 == id { print (NF == 3) ? "retired, replaced by " $2 : "waived" }' \
+        "$WAIVERS" "$RETIRED" | head -1)"
+    else
+      echo "note: $id GONE, the row leaves the table"
+    fi
+  done
+
+  mapfile -t ids < <(awk -F'\t' 'FILENAME == ARGV[1] { if (FNR > 1) skip[$1] = 1; next }
+    FILENAME == ARGV[2] { if ($0 !~ /^#/ && NF) units[$1] = 1; next }
+    FNR > 1 && ($2 in units) && !($1 in skip) { print $1 }' <(printf '%s\n' id "${skipped[@]}") "$UNITS" "$TABLE")
   cmd_run "${ids[@]}"
   for id in "${ids[@]}"; do
     result=$(cat "$WORK/$id/result" 2>/dev/null || echo MISSING)
@@ -404,12 +463,8 @@ cmd_ci() {
       KILLED) ;;
       GONE | NOBUILD) echo "note: $id $result, the row leaves the table" ;;
       SURVIVED)
-        if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$WAIVERS" 2>/dev/null; then
-          echo "waived: $id"
-        else
-          echo "survivor: $id"
-          bad=1
-        fi
+        echo "survivor: $id"
+        bad=1
         ;;
       *)
         echo "error: $id $result"
