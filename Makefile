@@ -19,6 +19,12 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
 	--x-initial unique --x-assign unique -I$(RTLDIR) -Isw -Idv/chk \
 	-CFLAGS "-I$(CURDIR)/sw -I$(CURDIR)/dv/cmodel" -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
+# line, branch and cover-point coverage in every test build, COVERAGE=0 leaves it out (mutant runs)
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
+endif
+
 TESTS :=
 XFAIL_FILE := dv/known_issues.txt
 
@@ -37,7 +43,7 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth
+.PHONY: all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth coverage
 all: lint test elab
 
 test:
@@ -45,6 +51,14 @@ test:
 	@mkdir -p $(BUILD)/results
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)); \
 		scripts/summarize.sh $(BUILD)/results $(XFAIL_FILE) $(TESTS)
+
+# merges the data files that make test left and reports, it builds and runs nothing
+# tests without rtl write no data
+COV_NONE := lh_ras_model lh_rh_model lh_rh_benign
+
+coverage:
+	@scripts/coverage.py --build $(BUILD) --known $(XFAIL_FILE) --exclusions dv/coverage/exclusions.txt \
+		--filelist rtl/lh_top.f --covers "dv/chk/*_cover.sv" --none "$(COV_NONE)" $(TESTS)
 
 lint: lint-verilator lint-slang lint-tiles
 

@@ -11,7 +11,8 @@ JOBS=${MUTANT_JOBS:-2}
 TIMEOUT=${MUTANT_TIMEOUT:-300}
 RESULTS=${MUTANT_RESULTS:-build/results}
 # extra make variables for the mutant builds, which favour build time over simulation speed
-BUILD_VARS=${MUTANT_BUILD_VARS:-SUBCH_CFLAGS=-O0 SUBCH_GROUPS=0}
+# and leave out coverage
+BUILD_VARS=${MUTANT_BUILD_VARS:-SUBCH_CFLAGS=-O0 SUBCH_GROUPS=0 COVERAGE=0}
 HEADER=$'id\tunit\tfile\tline\tkind\told\tnew\ttest'
 
 die() {

@@ -4,7 +4,17 @@ name=$1; shift
 bin=$1; shift
 out=${BUILD:-build}/$name/run.log
 mkdir -p ${BUILD:-build}/results
-timeout 900 "$bin" "$@" > "$out" 2>&1
+
+# a Verilator model writes its coverage data into the test's own folder
+cov=()
+case $(basename "$bin") in
+  V*)
+    rm -f "${BUILD:-build}/$name/coverage.dat"
+    cov=("+verilator+coverage+file+${BUILD:-build}/$name/coverage.dat")
+    ;;
+esac
+
+timeout 900 "$bin" "$@" "${cov[@]}" > "$out" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$out" && ! grep -q "^TEST FAILED" "$out"; then
   echo PASS > ${BUILD:-build}/results/$name
