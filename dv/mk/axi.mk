@@ -1,6 +1,6 @@
 # port unit tests, one lh_axi with PORT 2 against the back end and map models in the testbench
 AXI_RTL := $(sort $(wildcard $(RTLDIR)/lh_axi*.v)) $(RTLDIR)/lh_ram_1r1w.v $(RTLDIR)/lh_clock_gate.v
-AXI_SRC := dv/tb/tb_lh_axi.sv $(wildcard dv/chk/lh_axi_chk.sv dv/chk/lh_axi_bind.sv) $(AXI_RTL)
+AXI_SRC := dv/tb/tb_lh_axi.sv $(wildcard dv/chk/lh_axi_chk.sv dv/chk/lh_axi_bind.sv dv/chk/lh_axi_cover.sv) $(AXI_RTL)
 
 $(eval $(call vtest,lh_axi_bursts,tb_lh_axi,$(AXI_SRC),+test=bursts +seed=11))
 $(eval $(call vtest,lh_axi_order,tb_lh_axi,$(AXI_SRC),+test=order +seed=12))

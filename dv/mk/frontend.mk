@@ -3,7 +3,7 @@ MAP_MODEL := dv/cmodel/lh_cmodel_map.c
 MAP_RTL := $(RTLDIR)/lh_map.v $(RTLDIR)/lh_map_check.v
 MAP_CHK := $(wildcard dv/chk/lh_map_chk.sv dv/chk/lh_map_bind.sv)
 CSR_RTL := $(RTLDIR)/lh_csr.v $(RTLDIR)/lh_csr_rh.v $(RTLDIR)/lh_csr_ras.v $(RTLDIR)/lh_csr_pm.v
-CSR_CHK := $(wildcard dv/chk/lh_csr_chk.sv dv/chk/lh_csr_ras_chk.sv dv/chk/lh_csr_bind.sv)
+CSR_CHK := $(wildcard dv/chk/lh_csr_chk.sv dv/chk/lh_csr_ras_chk.sv dv/chk/lh_csr_bind.sv dv/chk/lh_csr_cover.sv)
 
 # the testbenches are long straight-line code that runs for a few thousand
 # cycles, so they build without c++ optimization to keep the build short
