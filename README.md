@@ -93,7 +93,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 Yices, GCC and Perl. The test command, which CI runs, is:
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `make test-NAME` runs one test. `make formal` runs every SymbiYosys task and
@@ -101,6 +101,14 @@ the Verilator check of the algorithm model, and `make formal-full` runs the
 same set, because every task fits CI's time. `make model` runs the Murphi
 models (the ordering rules and the tracker pipeline) outside CI, and needs the
 Debian package rumur.
+
+Every test build records line, branch and cover-point coverage, and each
+simulation writes its own data file. `make coverage` runs after `make test`
+and only merges and reports: lines and branches of the shipped RTL per unit
+and in total, and the test plan's cover points as hit or missed. It needs
+Python 3. `COVERAGE=0` builds without coverage, which the mutant runs use.
+Exclusions, each with its reason, are in `dv/coverage/exclusions.txt`, and the
+counting rules are in the verification document.
 
 `make synth-unit UNIT=NAME` synthesizes one unit with the same flow and
 times it at the slow corner under `syn/unit.sdc`, which gives each input and
@@ -290,9 +298,9 @@ Other known weaknesses and gaps:
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
-- `make pnr`, the gate-level test and `make coverage` are not written yet,
-  so no layout, gate-level or coverage figure exists. The scheduler's
-  starvation bound is not stated as a number nor proved.
+- `make pnr` and the gate-level test are not written yet, so no layout or
+  gate-level figure exists. The scheduler's starvation bound is not stated as
+  a number nor proved.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
