@@ -172,6 +172,9 @@ def main():
         branch_all = len(branches[file])
         totals = [totals[0] + line_hit, totals[1] + line_all, totals[2] + branch_hit, totals[3] + branch_all]
         unit = os.path.basename(file)[:-2]
+        if not line_all and not branch_all:
+            print(f"{unit:<16} no line or branch point")
+            continue
         print(f"{unit:<16} {line_hit:>6}/{line_all:<5} {percent(line_hit, line_all):5.1f}%"
               f" {branch_hit:>6}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
     line_total = percent(totals[0], totals[1])

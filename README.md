@@ -172,7 +172,11 @@ this RTL before the age-cap order of the picks, and the earlier ones of the
 RTL before this round's scheduler, insertion and refresh changes. In the full
 build every path inside the block meets 320 MHz, lh_sched included, and only
 the APB read path from `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata`
-fails under the block's port budget. Layout has not been run. Line and branch coverage are not run yet.
+fails under the block's port budget. Layout has not been run.
+
+`make coverage` has not yet been run over the whole suite, so no line, branch
+or cover-point figure of the block exists. The target is 90% of the lines and
+of the branches, and every cover point hit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -298,6 +302,12 @@ Other known weaknesses and gaps:
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
+- No full `make test` with the coverage flags has finished yet, so `make
+  coverage` has given no figure for the block, and its misses are not yet in
+  `dv/known_issues.txt`. Until they are, the coverage stage of CI fails on
+  each miss. The cost of the coverage flags on the two top-level builds and on
+  `make test` has not been measured. `top_rh_benign` is stopped at the
+  900-second limit before it writes its coverage data.
 - `make pnr` and the gate-level test are not written yet, so no layout or
   gate-level figure exists. The scheduler's starvation bound is not stated as
   a number nor proved.
