@@ -306,8 +306,13 @@ Other known weaknesses and gaps:
   coverage` has given no figure for the block, and its misses are not yet in
   `dv/known_issues.txt`. Until they are, the coverage stage of CI fails on
   each miss. The cost of the coverage flags on the two top-level builds and on
-  `make test` has not been measured. `top_rh_benign` is stopped at the
-  900-second limit before it writes its coverage data.
+  `make test` has not been measured. On two unit benches they added 15% and
+  21% to the compile's user CPU time (`make test-lh_pm_random`: 17.8 s
+  against 15.4 s with `COVERAGE=0`, `make test-lh_axi_bursts`: 39.6 s against
+  32.6 s) and under 15% to the runs. `top_rh_benign` is stopped at the
+  900-second limit before it writes its coverage data, and a simulation
+  stopped by a failing assertion writes none either, so such a test also
+  fails the coverage target.
 - `make pnr` and the gate-level test are not written yet, so no layout or
   gate-level figure exists. The scheduler's starvation bound is not stated as
   a number nor proved.
