@@ -93,7 +93,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 Yices, GCC and Perl. The test command, which CI runs, is:
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `make test-NAME` runs one test. `make formal` runs every SymbiYosys task and
@@ -101,6 +101,14 @@ the Verilator check of the algorithm model, and `make formal-full` runs the
 same set, because every task fits CI's time. `make model` runs the Murphi
 models (the ordering rules and the tracker pipeline) outside CI, and needs the
 Debian package rumur.
+
+Every test build records line, branch and cover-point coverage, and each
+simulation writes its own data file. `make coverage` runs after `make test`
+and only merges and reports: lines and branches of the shipped RTL per unit
+and in total, and the test plan's cover points as hit or missed. It needs
+Python 3. `COVERAGE=0` builds without coverage, which the mutant runs use.
+Exclusions, each with its reason, are in `dv/coverage/exclusions.txt`, and the
+counting rules are in the verification document.
 
 `make synth-unit UNIT=NAME` synthesizes one unit with the same flow and
 times it at the slow corner under `syn/unit.sdc`, which gives each input and
@@ -194,7 +202,11 @@ this RTL before the age-cap order of the picks, and the earlier ones of the
 RTL before this round's scheduler, insertion and refresh changes. In the full
 build every path inside the block meets 320 MHz, lh_sched included, and only
 the APB read path from `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata`
-fails under the block's port budget. Line and branch coverage are not run yet.
+fails under the block's port budget.
+
+`make coverage` has not yet been run over the whole suite, so no line, branch
+or cover-point figure of the block exists. The target is 90% of the lines and
+of the branches, and every cover point hit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -358,13 +370,22 @@ Other known weaknesses and gaps:
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
-- `make coverage` is not written yet, so no coverage figure exists. The
-  scheduler's starvation bound is not stated as a number nor proved.
 - Layout covers lh_map only, and the sign-off of the block by layout is not
   met: six units that fit `make pnr` have not been laid out, and lh_axi,
   lh_mit and lh_sched are past its size. The gate-level reset test of the
   reduced build has not been run, and no top-level test has been run on a
   netlist.
+- No full `make test` with the coverage flags has finished yet, so `make
+  coverage` has given no figure for the block, and its misses are not yet in
+  `dv/known_issues.txt`. Until they are, the coverage stage of CI fails on
+  each miss. The cost of the coverage flags on the two top-level builds and on
+  `make test` has not been measured. On two unit benches they added 15% and
+  21% to the compile's user CPU time (`make test-lh_pm_random`: 17.8 s
+  against 15.4 s with `COVERAGE=0`, `make test-lh_axi_bursts`: 39.6 s against
+  32.6 s) and under 15% to the runs. `top_rh_benign` is stopped at the
+  900-second limit before it writes its coverage data, and a simulation
+  stopped by a failing assertion writes none either, so such a test also
+  fails the coverage target.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
