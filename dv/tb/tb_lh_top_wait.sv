@@ -1,13 +1,13 @@
   // wait accounting of port 0's read lines. Every cycle each line in flight adds one to the
   // stage it waits in, so a stage's sum over the lines delivered is its mean wait per line.
   localparam int WAIT_BANK_W = (REDUCED ? 0 : 1) + `LH_BG_BITS + 2;
-  localparam int WAIT_STAGES = 18;
+  localparam int WAIT_STAGES = 19;
   localparam string WAIT_NAMES[WAIT_STAGES] = '{
-      "front end to VOQ head", "VOQ head, port cap", "VOQ head, read queue full", "VOQ head, other port granted",
+      "read table, before the split", "VOQ head, port cap", "VOQ head, read queue full", "VOQ head, other port granted",
       "VOQ head, granted", "row, bank open on another row", "row, bank held for mitigation",
       "row, bank timing", "row, rank ACT window", "row, refresh block", "row, pick lost",
       "column, line dependency", "column, rank hold", "column, bank or bus timing", "column, pick lost",
-      "CAS to return", "return to R", "hold slot, bank at the port's share"};
+      "CAS to return", "return to R", "hold slot, bank at the port's share", "split to VOQ head"};
 
   bit wait_on;
   longint wait_cycles;
@@ -24,6 +24,11 @@
   longint wait_acts[2];
   longint wait_mit_acts[2];
   longint wait_faw_closed[2];
+  longint wait_split_lines;
+
+  // port 0 front end, sums over the cycles of a span
+  localparam int FRONT_ROWS = 9;
+  longint front_sum[FRONT_ROWS];
 
   task automatic wait_start();
     wait_sum = '{default: 0};
@@ -34,6 +39,7 @@
     wait_acts = '{default: 0};
     wait_mit_acts = '{default: 0};
     wait_faw_closed = '{default: 0};
+    front_sum = '{default: 0};
     wait_on = 1'b1;
   endtask
 
@@ -45,8 +51,10 @@
       wait_returned = '{default: 0};
       wait_ar_lines = 0;
       wait_r_lines = 0;
+      wait_split_lines = 0;
     end else begin
       if (axi0.arvalid && axi0.arready) wait_ar_lines += longint'(axi0.arlen) + 1;
+      if (dut.g_port[0].u_axi.rd_line_valid && dut.g_port[0].u_axi.rd_line_take) wait_split_lines++;
       if (axi0.rvalid && axi0.rready) wait_r_lines++;
     end
 
@@ -62,10 +70,22 @@
         in_return += wait_cas[s] - wait_returned[s];
       end
       wait_cycles++;
-      wait_sum[0][0] += in_front;
+      wait_sum[0][0] += wait_ar_lines - wait_split_lines;
+      wait_sum[0][18] += in_front - (wait_ar_lines - wait_split_lines);
       wait_sum[0][15] += in_return;
       for (int s = 0; s < SUBCH; s++) wait_sum[0][16] += wait_returned[s];
       wait_sum[0][16] -= wait_r_lines;
+
+      // front end of port 0
+      front_sum[0] += longint'(axi0.arvalid && !axi0.arready);
+      front_sum[1] += longint'(agents[0].reads_outstanding);
+      front_sum[2] += longint'(dut.g_port[0].u_axi.u_ar.count_reg);
+      front_sum[3] += longint'(dut.g_port[0].u_axi.u_ar.count_reg) - longint'(agents[0].reads_outstanding);
+      front_sum[4] += longint'(dut.g_port[0].u_axi.u_ar.count_reg == 7'd64);
+      front_sum[5] += longint'(dut.g_port[0].u_axi.rd_line_valid && !dut.g_port[0].u_axi.rd_line_take);
+      front_sum[6] += longint'(dut.g_port[0].u_axi.rd_line_valid && dut.g_port[0].u_axi.rd_room == 2'd0);
+      for (int s = 0; s < SUBCH; s++)
+        front_sum[7+s] += longint'(dut.g_port[0].u_axi.u_rob.free_count_reg[s]);
     end
 
   for (genvar s = 0; s < SUBCH; s++) begin : g_wait
@@ -135,10 +155,10 @@
 
   // one column of the report per measured span
   string wait_titles[$];
-  real wait_columns[$][WAIT_STAGES + 6];
+  real wait_columns[$][WAIT_STAGES + 6 + FRONT_ROWS];
 
   task automatic wait_stop(string title);
-    real column[WAIT_STAGES + 6];
+    real column[WAIT_STAGES + 6 + FRONT_ROWS];
     real lines;
     wait_on = 1'b0;
     lines = real'(wait_r_lines - wait_r_start);
@@ -152,21 +172,31 @@
     column[WAIT_STAGES + 3] = 1000.0 * real'(wait_acts[0] - wait_mit_acts[0]) / real'(wait_cycles);
     column[WAIT_STAGES + 4] = 1000.0 * real'(wait_mit_acts[0]) / real'(wait_cycles);
     column[WAIT_STAGES + 5] = 100.0 * real'(wait_faw_closed[0]) / real'(wait_cycles);
+    for (int k = 0; k < FRONT_ROWS; k++) begin
+      column[WAIT_STAGES + 6 + k] = real'(front_sum[k]) / real'(wait_cycles);
+      if (k == 0 || k == 4 || k == 5 || k == 6) column[WAIT_STAGES + 6 + k] *= 100.0;
+    end
     wait_titles.push_back(title);
     wait_columns.push_back(column);
   endtask
 
   // mean cycles per line of port 0 in each stage, then the state of subchannel 0
   function automatic void wait_report(string name);
-    string extra[6] = '{"subchannel 0 read queue, port 0 entries", "subchannel 0 read queue, port 1 entries",
-                        "subchannel 0, port 1 at its cap (% of cycles)", "subchannel 0 demand ACTs per 1000 cycles",
-                        "subchannel 0 mitigation ACTs per 1000 cycles", "subchannel 0 rank 0 T_FAW closed (% of cycles)"};
+    string extra[6 + FRONT_ROWS] = '{
+        "subchannel 0 read queue, port 0 entries", "subchannel 0 read queue, port 1 entries",
+        "subchannel 0, port 1 at its cap (% of cycles)", "subchannel 0 demand ACTs per 1000 cycles",
+        "subchannel 0 mitigation ACTs per 1000 cycles", "subchannel 0 rank 0 T_FAW closed (% of cycles)",
+        "port 0 AR waiting (% of cycles)", "port 0 reads outstanding at the master",
+        "port 0 read table entries", "port 0 table entries delivered, not freed",
+        "port 0 read table full (% of cycles)", "port 0 split line waiting (% of cycles)",
+        "port 0 split line without room (% of cycles)", "port 0 ROB free slots, subchannel 0",
+        "port 0 ROB free slots, subchannel 1"};
     string line;
     real total;
     line = $sformatf("WAIT %s %-46s", name, "stage");
     foreach (wait_titles[c]) line = {line, $sformatf(" %12s", wait_titles[c])};
     $display("%s", line);
-    for (int k = 0; k < WAIT_STAGES + 6; k++) begin
+    for (int k = 0; k < WAIT_STAGES + 6 + FRONT_ROWS; k++) begin
       line = $sformatf("WAIT %s %-46s", name, k < WAIT_STAGES ? WAIT_NAMES[k] : extra[k - WAIT_STAGES]);
       foreach (wait_columns[c]) line = {line, $sformatf(" %12.2f", wait_columns[c][k])};
       $display("%s", line);
