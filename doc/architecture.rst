@@ -163,6 +163,27 @@ undelivered burst, whose missing lines are next in slot order. This avoids the
 deadlock in which a younger burst holds the last slots of a bank while an older
 burst of the same ID waits for them.
 
+A read burst takes its table entry from a free list at AR, and the entry goes
+back to the list in the cycle after R reads the last beat of the burst from
+the ROB. Entries are freed in the order their bursts complete, so a burst held
+long in one bank keeps only its own entry and those of its same-ID successors,
+and the port accepts a new AR for every other burst that completes. The free
+list and an order queue, which holds the entry indices in AR order for the
+splitter, are 64 words of 6 bits in flops, each with a read and a write
+pointer. Because bursts are split in AR order, a burst whose first line has
+returned but whose last line holds no slot yet is the oldest undelivered
+burst when no other burst in the table holds all its slots. R uses that OR
+over the table in place of an age order of the entries.
+
+R takes a waiting burst from a candidate register, which is loaded with the
+first eligible entry at or above a rotating base, wrapping at 63, and is kept
+until R takes it. The base moves to the entry after each candidate that R
+takes, so an eligible burst waits for at most 63 other candidates. A burst is
+eligible when its first line has returned, its same-ID predecessor has
+completed and it holds all its slots or is the oldest undelivered burst.
+Same-ID order holds because a burst is never eligible before its predecessor
+completes.
+
 W beats are written into the WDB line that the splitter allocates for the
 current line of the oldest write burst. The WDB is read when the line is
 inserted. B responses are queued in AW order and leave when every line of the
