@@ -99,8 +99,6 @@ module lh_axi_ar (
   // transaction state
   reg [TXNS-1:0] alloc_reg;
   reg [TXNS-1:0] alloc_next;
-  reg [TXNS-1:0] done_reg;
-  reg [TXNS-1:0] done_next;
   reg [TXNS-1:0] started_reg;
   reg [TXNS-1:0] started_next;
   reg [TXNS-1:0] has_pred_reg;
@@ -114,15 +112,22 @@ module lh_axi_ar (
   reg [TXNS-1:0] first_ready_reg;
   reg [TXNS-1:0] first_ready_next;
 
-  reg [TXN_W:0] head_reg;
-  reg [TXN_W:0] head_next;
-  reg [TXN_W:0] tail_reg;
-  reg [TXN_W:0] tail_next;
-  reg [TXN_W:0] split_reg;
-  reg [TXN_W:0] split_next;
   reg [TXN_W:0] count_reg;
   reg [TXN_W:0] count_next;
   reg arready_reg;
+
+  // free entries, and the entries in ar order up to their split
+  reg [TXN_W-1:0] free_list_reg[0:TXNS-1];
+  reg [TXN_W:0] free_read_reg;
+  reg [TXN_W:0] free_read_next;
+  reg [TXN_W:0] free_write_reg;
+  reg [TXN_W:0] free_write_next;
+  reg [TXN_W-1:0] order_reg[0:TXNS-1];
+  reg [TXN_W:0] order_write_reg;
+  reg [TXN_W:0] order_write_next;
+  reg [TXN_W:0] split_reg;
+  reg [TXN_W:0] split_next;
+  reg [TXN_W-1:0] pick_base_reg;
 
   // line walker
   reg walk_active_reg;
@@ -142,13 +147,11 @@ module lh_axi_ar (
   reg [1:0] walk_class_reg;
   reg [1:0] walk_class_next;
 
-  wire [TXN_W-1:0] head_index;
-  wire [TXN_W-1:0] tail_index;
+  wire [TXN_W-1:0] alloc_index;
   wire [TXN_W-1:0] split_index;
 
-  assign head_index  = head_reg[TXN_W-1:0];
-  assign tail_index  = tail_reg[TXN_W-1:0];
-  assign split_index = split_reg[TXN_W-1:0];
+  assign alloc_index = free_list_reg[free_read_reg[TXN_W-1:0]];
+  assign split_index = order_reg[split_reg[TXN_W-1:0]];
 
   // burst normalization at accept
   wire ar_fire;
@@ -210,7 +213,7 @@ module lh_axi_ar (
 
   always @(*) begin
     for (e = 0; e < TXNS; e = e + 1) begin
-      tail_match[e] = alloc_reg[e] && !done_reg[e] && is_tail_reg[e] && (id_reg[e] == s_axi_arid);
+      tail_match[e] = alloc_reg[e] && is_tail_reg[e] && (id_reg[e] == s_axi_arid);
     end
   end
 
@@ -229,7 +232,7 @@ module lh_axi_ar (
 
   assign walk_last = walk_active_reg && line_take && (walk_left_reg == 9'd1);
   assign walk_free = !walk_active_reg || walk_last;
-  assign load = walk_free && (split_reg != tail_reg);
+  assign load = walk_free && (split_reg != order_write_reg);
   assign walk_line_step = walk_line_reg + {{(`LH_LINE_ADDR_W - 1) {1'b0}}, 1'b1};
 
   always @(*) begin
@@ -270,7 +273,7 @@ module lh_axi_ar (
     end
   end
 
-  // oldest eligible burst, held in a register for r
+  // next eligible burst in round robin order, held in a register for r
   reg                      cand_valid_reg;
   reg  [        TXN_W-1:0] cand_txn_reg;
   reg  [              5:0] cand_slot_reg;
@@ -278,15 +281,20 @@ module lh_axi_ar (
   reg  [         TXNS-1:0] eligible;
   wire [         TXNS-1:0] cand_onehot;
   wire [         TXNS-1:0] others;
-  wire [         TXNS-1:0] from_head;
-  wire [         TXNS-1:0] others_old;
+  wire [         TXNS-1:0] from_base;
+  wire [         TXNS-1:0] others_above;
+  wire                     hold_any;
   wire [        TXN_W-1:0] others_index;
   wire                     others_valid;
 
+  // a burst may start before all its lines hold a slot only while no other burst holds
+  // slots, which makes it the oldest undelivered burst, because bursts are split in ar order
+  assign hold_any = |(alloc_reg & slots_held_reg);
+
   always @(*) begin
     for (e = 0; e < TXNS; e = e + 1) begin
-      eligible[e] = alloc_reg[e] && !done_reg[e] && !started_reg[e] && !has_pred_reg[e] &&
-                    first_ready_reg[e] && (slots_held_reg[e] || (e[TXN_W-1:0] == head_index));
+      eligible[e] = alloc_reg[e] && !started_reg[e] && !has_pred_reg[e] && first_ready_reg[e] &&
+                    (slots_held_reg[e] || !hold_any);
     end
   end
 
@@ -294,9 +302,9 @@ module lh_axi_ar (
   assign cand_onehot = cand_valid_reg ? ({{(TXNS - 1) {1'b0}}, 1'b1} << cand_txn_reg) :
                        {TXNS{1'b0}};
   assign others = eligible & ~cand_onehot;
-  assign from_head = {TXNS{1'b1}} << head_index;
-  assign others_old = others & from_head;
-  assign others_index = (|others_old) ? lowest64(others_old) : lowest64(others);
+  assign from_base = {TXNS{1'b1}} << pick_base_reg;
+  assign others_above = others & from_base;
+  assign others_index = (|others_above) ? lowest64(others_above) : lowest64(others);
   assign others_valid = |others;
 
   // the same-id successor of the youngest burst held by r can follow it without a gap, and
@@ -308,32 +316,29 @@ module lh_axi_ar (
 
   assign successor = id_next_reg[held_txn];
   assign successor_ready = held_valid && id_link_reg[held_txn] && alloc_reg[successor] &&
-                           !done_reg[successor] && !started_reg[successor] &&
-                           first_ready_reg[successor] &&
-                           (slots_held_reg[successor] || (successor == head_index));
+                           !started_reg[successor] && first_ready_reg[successor] &&
+                           (slots_held_reg[successor] || !hold_any);
   assign use_successor = successor_ready && !cand_valid_reg;
   assign start_index = use_successor ? successor : cand_txn_reg;
 
-  // keep the candidate until it starts or an older burst becomes eligible, where the older
-  // entries are those from the head up to the candidate
-  wire [TXNS-1:0] below_cand;
-  wire [TXNS-1:0] older_than_cand;
+  // keep the candidate until it starts, then search on from the index after it
   wire take_cand;
   wire keep_cand;
   wire cand_valid_next;
 
-  assign below_cand = ~({TXNS{1'b1}} << cand_txn_reg);
-  assign older_than_cand = (cand_txn_reg >= head_index) ? (from_head & below_cand) :
-                           (from_head | below_cand);
   assign take_cand = pick_take && !use_successor;
-  assign keep_cand = cand_valid_reg && !take_cand && !(|(others & older_than_cand));
+  assign keep_cand = cand_valid_reg && !take_cand;
   assign cand_valid_next = keep_cand || others_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cand_valid_reg <= 1'b0;
+      pick_base_reg  <= {TXN_W{1'b0}};
     end else begin
       cand_valid_reg <= cand_valid_next;
+      if (take_cand) begin
+        pick_base_reg <= cand_txn_reg + 1'b1;
+      end
     end
   end
 
@@ -345,29 +350,19 @@ module lh_axi_ar (
     end
   end
 
-  // state update
-  wire head_retire;
-
-  assign head_retire = (count_reg != {(TXN_W + 1) {1'b0}}) && done_reg[head_index];
-
+  // state update, an entry is freed as its last beat leaves the rob
   always @(*) begin
     alloc_next = alloc_reg;
-    done_next = done_reg;
     started_next = started_reg;
     has_pred_next = has_pred_reg;
     is_tail_next = is_tail_reg;
     id_link_next = id_link_reg;
     slots_held_next = slots_held_reg;
     first_ready_next = first_ready_reg;
-    head_next = head_reg;
-    tail_next = tail_reg;
+    free_read_next = free_read_reg;
+    free_write_next = free_write_reg;
+    order_write_next = order_write_reg;
     count_next = count_reg;
-
-    if (head_retire) begin
-      alloc_next[head_index] = 1'b0;
-      done_next[head_index] = 1'b0;
-      head_next = head_reg + 1'b1;
-    end
 
     if (alloc_last_valid) begin
       slots_held_next[alloc_last_txn] = 1'b1;
@@ -383,8 +378,9 @@ module lh_axi_ar (
     end
 
     if (done_valid) begin
-      done_next[done_txn] = 1'b1;
+      alloc_next[done_txn] = 1'b0;
       is_tail_next[done_txn] = 1'b0;
+      free_write_next = free_write_reg + 1'b1;
       if (id_link_reg[done_txn]) begin
         has_pred_next[id_next_reg[done_txn]] = 1'b0;
       end
@@ -397,20 +393,20 @@ module lh_axi_ar (
           id_link_next[e] = 1'b1;
         end
       end
-      alloc_next[tail_index] = 1'b1;
-      done_next[tail_index] = 1'b0;
-      started_next[tail_index] = 1'b0;
-      has_pred_next[tail_index] = pred_found;
-      is_tail_next[tail_index] = 1'b1;
-      id_link_next[tail_index] = 1'b0;
-      slots_held_next[tail_index] = 1'b0;
-      first_ready_next[tail_index] = 1'b0;
-      tail_next = tail_reg + 1'b1;
+      alloc_next[alloc_index] = 1'b1;
+      started_next[alloc_index] = 1'b0;
+      has_pred_next[alloc_index] = pred_found;
+      is_tail_next[alloc_index] = 1'b1;
+      id_link_next[alloc_index] = 1'b0;
+      slots_held_next[alloc_index] = 1'b0;
+      first_ready_next[alloc_index] = 1'b0;
+      free_read_next = free_read_reg + 1'b1;
+      order_write_next = order_write_reg + 1'b1;
     end
 
-    if (ar_fire && !head_retire) begin
+    if (ar_fire && !done_valid) begin
       count_next = count_reg + 1'b1;
-    end else if (!ar_fire && head_retire) begin
+    end else if (!ar_fire && done_valid) begin
       count_next = count_reg - 1'b1;
     end
   end
@@ -418,30 +414,30 @@ module lh_axi_ar (
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_reg <= {TXNS{1'b0}};
-      done_reg <= {TXNS{1'b0}};
       started_reg <= {TXNS{1'b0}};
       has_pred_reg <= {TXNS{1'b0}};
       is_tail_reg <= {TXNS{1'b0}};
       id_link_reg <= {TXNS{1'b0}};
       slots_held_reg <= {TXNS{1'b0}};
       first_ready_reg <= {TXNS{1'b0}};
-      head_reg <= {(TXN_W + 1) {1'b0}};
-      tail_reg <= {(TXN_W + 1) {1'b0}};
+      free_read_reg <= {(TXN_W + 1) {1'b0}};
+      free_write_reg <= TXNS[TXN_W:0];
+      order_write_reg <= {(TXN_W + 1) {1'b0}};
       split_reg <= {(TXN_W + 1) {1'b0}};
       count_reg <= {(TXN_W + 1) {1'b0}};
       arready_reg <= 1'b0;
       walk_active_reg <= 1'b0;
     end else begin
       alloc_reg <= alloc_next;
-      done_reg <= done_next;
       started_reg <= started_next;
       has_pred_reg <= has_pred_next;
       is_tail_reg <= is_tail_next;
       id_link_reg <= id_link_next;
       slots_held_reg <= slots_held_next;
       first_ready_reg <= first_ready_next;
-      head_reg <= head_next;
-      tail_reg <= tail_next;
+      free_read_reg <= free_read_next;
+      free_write_reg <= free_write_next;
+      order_write_reg <= order_write_next;
       split_reg <= split_next;
       count_reg <= count_next;
       arready_reg <= (count_next != TXNS[TXN_W:0]);
@@ -459,10 +455,22 @@ module lh_axi_ar (
     walk_class_reg <= walk_class_next;
   end
 
+  // the free list starts with every entry
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (e = 0; e < TXNS; e = e + 1) begin
+        free_list_reg[e] <= e[TXN_W-1:0];
+      end
+    end else if (done_valid) begin
+      free_list_reg[free_write_reg[TXN_W-1:0]] <= done_txn;
+    end
+  end
+
   // table writes
   always @(posedge clk) begin
     if (ar_fire) begin
-      id_reg[tail_index] <= s_axi_arid;
+      id_reg[alloc_index] <= s_axi_arid;
+      order_reg[order_write_reg[TXN_W-1:0]] <= alloc_index;
     end
     if (head_valid) begin
       head_slot_reg[head_txn] <= head_slot;
@@ -472,7 +480,7 @@ module lh_axi_ar (
   always @(posedge clk) begin
     for (e = 0; e < TXNS; e = e + 1) begin
       if (ar_fire && tail_match[e]) begin
-        id_next_reg[e] <= tail_index;
+        id_next_reg[e] <= alloc_index;
       end
     end
   end
@@ -494,14 +502,16 @@ module lh_axi_ar (
 
   assign ar_record = {wrap_line_mask, lines_norm, class_norm, burst_norm, size_clamp, s_axi_arlen, addr_norm,
                       s_axi_arid};
-  assign walk_read_index = split_next[TXN_W-1:0];
+  // the walker's next burst is the one accepted in this cycle when the order queue runs empty
+  assign walk_read_index = (split_next == order_write_reg) ? alloc_index :
+                           order_reg[split_next[TXN_W-1:0]];
 
   // r holds the picked burst as its youngest from the next cycle, so the successor is
   // fetched a cycle ahead, including a same-id link made by this cycle's accept. pick_take
   // comes late from r, so the fetches are formed for each outcome and it selects last.
-  assign fetch_held = (ar_fire && tail_match[held_txn]) ? tail_index : id_next_reg[held_txn];
-  assign fetch_successor = (ar_fire && tail_match[successor]) ? tail_index : id_next_reg[successor];
-  assign fetch_cand = (ar_fire && tail_match[cand_txn_reg]) ? tail_index : id_next_reg[cand_txn_reg];
+  assign fetch_held = (ar_fire && tail_match[held_txn]) ? alloc_index : id_next_reg[held_txn];
+  assign fetch_successor = (ar_fire && tail_match[successor]) ? alloc_index : id_next_reg[successor];
+  assign fetch_cand = (ar_fire && tail_match[cand_txn_reg]) ? alloc_index : id_next_reg[cand_txn_reg];
   assign next_read_index = !pick_take ? fetch_held : (use_successor ? fetch_successor : fetch_cand);
 
   always @(posedge clk) begin
@@ -515,8 +525,8 @@ module lh_axi_ar (
       walk_bypass_reg <= 1'b0;
       next_bypass_reg <= 1'b0;
     end else begin
-      walk_bypass_reg <= ar_fire && (walk_read_index == tail_index);
-      next_bypass_reg <= ar_fire && (next_read_index == tail_index);
+      walk_bypass_reg <= ar_fire && (split_next == order_write_reg);
+      next_bypass_reg <= ar_fire && (next_read_index == alloc_index);
     end
   end
 
@@ -528,7 +538,7 @@ module lh_axi_ar (
   ) u_walk_table (
       .clk    (clk),
       .wr_en  (ar_fire),
-      .wr_addr(tail_index),
+      .wr_addr(alloc_index),
       .wr_data(ar_record),
       .wr_mask(1'b1),
       .rd_en  (1'b1),
@@ -544,7 +554,7 @@ module lh_axi_ar (
   ) u_pick_table (
       .clk    (clk),
       .wr_en  (ar_fire),
-      .wr_addr(tail_index),
+      .wr_addr(alloc_index),
       .wr_data(ar_record),
       .wr_mask(1'b1),
       .rd_en  (!keep_cand),
@@ -560,7 +570,7 @@ module lh_axi_ar (
   ) u_next_table (
       .clk    (clk),
       .wr_en  (ar_fire),
-      .wr_addr(tail_index),
+      .wr_addr(alloc_index),
       .wr_data(ar_record),
       .wr_mask(1'b1),
       .rd_en  (1'b1),

@@ -62,7 +62,6 @@ module lh_axi_chk #(
     input logic [5:0]                          r_start_txn,
     input logic [63:0]                         r_slots_held,
     input logic [63:0]                         r_started,
-    input logic [5:0]                          r_oldest,
     // map lanes with a line and a credit
     input logic [1:0]                          lane_ready
 );
@@ -223,9 +222,6 @@ module lh_axi_chk #(
   a_wdb_free_distinct : assert property (@(posedge clk) disable iff (!rst_n)
       &wdb_free |-> wdb_free_slot[4:0] != wdb_free_slot[9:5]);
 
-  // a burst starts with every line holding a slot, unless it is the oldest
-  a_rob_slot_rule : assert property (@(posedge clk) disable iff (!rst_n)
-      r_start |-> r_slots_held[r_start_txn] || r_start_txn == r_oldest);
   a_r_start_once : assert property (@(posedge clk) disable iff (!rst_n)
       r_start |-> !r_started[r_start_txn]);
 
@@ -267,7 +263,16 @@ module lh_axi_ar_chk (
     input logic [5:0]              successor,
     input logic [5:0]              next_read_index,
     input logic [`LH_AXI_ID_W-1:0] next_id,
-    input logic [`LH_AXI_ID_W-1:0] successor_table_id
+    input logic [`LH_AXI_ID_W-1:0] successor_table_id,
+    input logic                    ar_fire,
+    input logic [5:0]              alloc_index,
+    input logic                    done_valid,
+    input logic [5:0]              done_txn,
+    input logic                    start,
+    input logic [5:0]              start_index,
+    input logic [63:0]             alloc,
+    input logic [63:0]             slots_held,
+    input logic [6:0]              count
 );
 
   // each table copy returns the record of the index its reader uses
@@ -279,6 +284,36 @@ module lh_axi_ar_chk (
       successor_ready |-> $past(next_read_index) == successor);
   a_next_record : assert property (@(posedge clk) disable iff (!rst_n)
       successor_ready |-> next_id == successor_table_id);
+
+  // entries are taken free and freed taken, and the count follows them
+  a_alloc_free : assert property (@(posedge clk) disable iff (!rst_n)
+      ar_fire |-> !alloc[alloc_index]);
+  a_done_taken : assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> alloc[done_txn]);
+  a_count : assert property (@(posedge clk) disable iff (!rst_n)
+      count == 7'($countones(alloc)));
+
+  // undelivered bursts in ar order, kept apart from the table. A burst starts with every
+  // line holding a slot, unless it is the oldest undelivered one.
+  int order_q[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_q.delete();
+    end else begin
+      if (start && !slots_held[start_index]) begin
+        a_rob_slot_rule : assert (order_q.size() > 0 && order_q[0] == int'(start_index))
+        else $error("burst %0d started without its slots and is not the oldest undelivered", start_index);
+      end
+      if (done_valid)
+        foreach (order_q[i])
+          if (order_q[i] == int'(done_txn)) begin
+            order_q.delete(i);
+            break;
+          end
+      if (ar_fire) order_q.push_back(int'(alloc_index));
+    end
+  end
 
 endmodule
 
@@ -303,7 +338,6 @@ bind lh_axi lh_axi_chk #(
     .r_start_txn   (u_ar.start_index),
     .r_slots_held  (u_ar.slots_held_reg),
     .r_started     (u_ar.started_reg),
-    .r_oldest      (u_ar.head_index),
     .lane_ready    (u_map.ready),
     .*
 );
@@ -329,5 +363,14 @@ bind lh_axi_ar lh_axi_ar_chk u_lh_axi_ar_chk (
     .successor         (successor),
     .next_read_index   (next_read_index),
     .next_id           (next_record[REC_ID+:`LH_AXI_ID_W]),
-    .successor_table_id(id_reg[successor])
+    .successor_table_id(id_reg[successor]),
+    .ar_fire           (ar_fire),
+    .alloc_index       (alloc_index),
+    .done_valid        (done_valid),
+    .done_txn          (done_txn),
+    .start             (pick_take),
+    .start_index       (start_index),
+    .alloc             (alloc_reg),
+    .slots_held        (slots_held_reg),
+    .count             (count_reg)
 );
