@@ -13,3 +13,4 @@ $(eval $(call vtest,lh_axi_throughput,tb_lh_axi,$(AXI_SRC),+test=throughput +see
 $(eval $(call vtest,lh_axi_errors,tb_lh_axi,$(AXI_SRC),+test=errors +seed=19))
 $(eval $(call vtest,lh_axi_reduced,tb_lh_axi,$(AXI_SRC),+test=random +seed=20,+define+LH_REDUCED))
 $(eval $(call vtest,lh_axi_rules,tb_lh_axi,$(AXI_SRC),+test=rules +seed=21))
+$(eval $(call vtest,lh_axi_rd_free,tb_lh_axi,$(AXI_SRC),+test=rd_free +seed=22))

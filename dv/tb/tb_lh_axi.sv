@@ -1565,6 +1565,38 @@ module tb_lh_axi;
     random_traffic(200, 30, 6);
   endtask
 
+  // one read held in the back end while four tables' worth of reads of other IDs pass it
+  task automatic test_rd_free();
+    axi_burst b;
+    longint unsigned base;
+    longint release_at;
+    int passing;
+    ret_delay_min = 3;
+    ret_delay_max = 12;
+    rd_ready_pct = 100;
+    rready_pct = 100;
+    gap_pct = 0;
+    base = (gen.region_low & ~64'd63) + 64;
+    release_at = cycle + 3000;
+    passing = 4 * `LH_RD_TXNS;
+    b = make_burst(1'b0, 8'h3a, base << 6, 1, 6, `LH_BURST_INCR, 0, 0);
+    b.lines[0].hold_until = release_at;
+    issue(b);
+    for (int k = 0; k < passing; k++) begin
+      b = make_burst(1'b0, 8'h40 + k % 8, (base + 1 + k) << 6, 1, 6, `LH_BURST_INCR, 0, 0);
+      issue(b);
+    end
+
+    while (cycle < release_at - 10) @(negedge clk);
+    $display("at release: %0d reads waiting for AR, %0d accepted and not complete", ar_queue.size(),
+             r_outstanding.size());
+    if (ar_queue.size() != 0 || ar_current != null || r_outstanding.size() != 1)
+      fail($sformatf("%0d of %0d reads passed the held read", passing - ar_queue.size() -
+                     r_outstanding.size() + 1, passing));
+    drain(20000);
+    random_traffic(200, 30, 6);
+  endtask
+
   // long read and write bursts at once without backpressure, each stream measured over
   // the window in which all of them run
   task automatic test_throughput();
@@ -1952,6 +1984,7 @@ module tb_lh_axi;
     case (test_name)
       "bursts": test_bursts();
       "rob_deadlock": test_rob_deadlock();
+      "rd_free": test_rd_free();
       "throughput": test_throughput();
       "rob_full": test_rob_full();
       "wdb_full": test_wdb_full();
