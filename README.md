@@ -125,8 +125,8 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | sequential reads, four ports, full build | 90% of 40.96 GB/s | 98.6% | `make test-top_seq_bw` |
 | random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 70.6% | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
-| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 70.3% with metering off, 55.6% under METER_IVL 4,096 and METER_BUDGET 16 (not met) | `make test-top_rh_benign_bw` |
-| the same with 16-line sequential bursts on the benign port | 80% | 46.7% with metering off, 21.5% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
+| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 70.3% with metering off, 55.6% under METER_IVL 4,096 and METER_BUDGET 16 (not met), with the read table that retired in AR order, the likely cause; not run since the table frees entries out of order | `make test-top_rh_benign_bw` |
+| the same with 16-line sequential bursts on the benign port | 80% | 46.7% with metering off, 21.5% under the same budget (not met), lines waiting for ROB room before the split and in the ROB behind their burst; not run since the table change | `make test-top_rh_benign_bw_seq` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | not met, see known issues | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 280, 15 and 128, of one sub-bank 34,328, 31,901 and 33,788; highest S 1,324, 1,275 and 1,351 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -197,12 +197,23 @@ reason, and CI reports them as skipped. At the time of writing:
   then moved them to 70.3% and 46.7%. Its mean wait per line is nearly the
   same with and without the attack, but its lines in flight from AR to R fall
   from about 42 to 27 while its master has room for 64 bursts (counts taken
-  before this round's scheduler changes). The likely cause is the
-  port's read transaction table of 64 entries, which retires in AR order, so
-  one read held long in the attacked bank keeps the table full and ARs wait.
-  This is inferred from the counts and has not been observed yet. Under
-  metering the benign port does worse, because its own sampled ACTs to the
-  attacked sub-bank are charged to it.
+  before this round's scheduler changes). The likely cause was the
+  port's read transaction table of 64 entries, which retired in AR order, so
+  one read held long in the attacked bank kept the table full and ARs waited.
+  This is inferred from the counts and was not observed at the top level,
+  because the testbench build with the new front-end rows of the wait report
+  did not finish in the time available. The table now frees an entry when R
+  reads the last beat of its burst, in any order, and `make
+  test-lh_axi_rd_free` shows 256 reads of other IDs passing one held read,
+  where the table before the change let 64 of them pass.
+  The benign figures above are of the table before this change, which has
+  not been run at the top level. With 16-line bursts the lines wait before
+  the split for ROB room (963 cycles per line alone, 1,917 attacked) and in
+  the ROB behind the earlier lines of their burst (return to R 39 cycles
+  alone, 98 attacked), so the table change is not expected to help there. By
+  reasoning a larger ROB or a split that waits for room in the line's own
+  subchannel only would. Under metering the benign port does worse, because
+  its own sampled ACTs to the attacked sub-bank are charged to it.
 - Benign traffic over full-length windows: at the reset T 4,096 and L 2,048,
   chosen by the rule of the interface specification, uniform random traffic
   stays LIGHT, but the sequential and Zipf generators of the C model trigger.
