@@ -413,6 +413,55 @@ A port with its bit set in
 ``THROTTLE.INTERVAL`` cycles (an interval of 0 acts as 1), counted where the port splits bursts into line
 requests.
 
+Starvation bound
+~~~~~~~~~~~~~~~~
+
+A line request that reaches the head of its port's VOQ in a subchannel is
+picked for its own column command (its RD or WR, not a merge read) within W
+cycles. Cycles before init done and cycles of PHY error recovery are not
+counted. The bound is defined while 2R < I, and all terms are in cycles with
+the registers as programmed:
+
+.. code-block:: text
+
+   S = 5 T_RC + T_RCD + T_WR + T_RTP + T_RTW + T_WTR_L + T_RANK + T_FAW
+       + T_CCD_L + 2 RANK_RUN + 34
+   Q = AGE_CAP + (64 + 32) S
+   A = 5 (INS_AGE_CAP + Q) for a read, INS_AGE_CAP + Q for a write
+   X = T_CSL + T_CPDED + T_XS + T_XS_DLL + T_XP
+   R = 4 (T_RFCSB + T_RP + T_RAS) with same-bank refresh, else T_RFC1 + T_RP + T_RAS
+   I = T_REFI2 in fine-granularity mode, else T_REFI, divided by the refresh rate
+   W = (A + Q + X + 2 (REF_CTRL.POSTPONE + 2) R) I / (I - 2 R)
+
+The terms are derived as follows.
+
+* Q bounds the time from insertion to the column command. The entry passes
+  ``AGE_CAP`` after that many cycles, and from then on no younger entry of its
+  queue is picked ahead of it. At most every other entry of the two queues
+  (64 reads and 32 writes) is served before it, and S covers one of them: a
+  row cycle of its bank (``T_RC``, ``T_RCD`` and the precharge delay
+  ``T_WR`` or ``T_RTP``), one turn of the bus between modes and ranks
+  (``T_RTW``, ``T_WTR_L``, ``T_RANK`` and a run of ``RANK_RUN`` column
+  commands of each mode or rank), one ACT window and one CAS gap, the write
+  stall and read hold of 16 cycles each with two cycles of issue pipeline, and
+  up to four mitigation ACT and PRE pairs that its activate can cause at blast
+  radius 2 (4 ``T_RC``).
+* A bounds the time from the head to insertion. A read can be preceded by up to
+  four held reads of its port, which are older, and every insertion of the port
+  waits at most ``INS_AGE_CAP`` cycles for the insertion age cap. After that,
+  every entry that blocked the insertion (a full queue, the port's cap or the
+  bank limit) leaves within Q, and an aged port is granted within four grants
+  once there is room.
+* X covers one self-refresh or power-down exit.
+* A refresh closes its target and holds it for at most R cycles per interval,
+  where a same-bank set may hit four served banks in turn. A rank owes at most
+  ``REF_CTRL.POSTPONE`` + 2 + W/I refreshes in W cycles, and solving W = A + Q + X +
+  2 (``POSTPONE`` + 2 + W/I) R for the two ranks gives the last line.
+
+The bound is loose, because the terms are added rather than overlapped. Its
+purpose is that no request waits without limit, whatever the class, mode and
+rank of the traffic around it.
+
 Address map
 -----------
 
