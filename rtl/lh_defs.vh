@@ -46,11 +46,15 @@
 `define LH_WDB_SLOTS 32
 `define LH_WDB_SLOT_W 5
 
-// scheduler queues
+// scheduler queues, smaller for the formal build
+`ifndef LH_RQ_DEPTH
 `define LH_RQ_DEPTH 64
 `define LH_RQ_IDX_W 6
+`endif
+`ifndef LH_WQ_DEPTH
 `define LH_WQ_DEPTH 32
 `define LH_WQ_IDX_W 5
+`endif
 `define LH_MERGE_LINES 4
 
 // mitigation queue entries per bank
