@@ -93,11 +93,11 @@ define sby_task
 		|| (echo "FAIL $(1) $(2)"; exit 1)
 endef
 
-# tracker and mitigation RTL at small sizes, and the tracking algorithm model
+# tracker, mitigation and scheduler RTL at small sizes, and the tracking algorithm model
 # every group runs, and any task that did not pass fails the target
-.PHONY: formal formal-full formal-rh formal-mit formal-model formal-model-prove formal-model-sim
+.PHONY: formal formal-full formal-rh formal-mit formal-sched formal-model formal-model-prove formal-model-sim
 formal:
-	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-model
+	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-sched formal-model
 
 # tasks over the CI budget of the formal target join this one, none at present
 formal-full: formal
@@ -111,6 +111,11 @@ formal-mit: $(addprefix formal-mit-,room serve served gap bound cover)
 
 formal-mit-%:
 	$(call sby_task,lh_mit_formal,$*)
+
+formal-sched: $(addprefix formal-sched-,bound cover)
+
+formal-sched-%:
+	$(call sby_task,lh_sched_formal,$*)
 
 formal-model: formal-model-prove formal-model-sim
 
