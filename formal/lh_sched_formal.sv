@@ -49,7 +49,7 @@ module lh_sched_formal (
   localparam [1:0] MIT_MAX = 2'd1;
   localparam [3:0] MIT_LONG = 4'd8;
 
-  // the bound under test, from the stated formula at these sizes
+  // bound under test, set by the task
   localparam [7:0] BOUND = `LH_SCHED_FORMAL_BOUND;
 
   reg rst_n = 1'b0;
