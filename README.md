@@ -259,7 +259,13 @@ Other known weaknesses and gaps:
   aged entry of a higher class, the preferred rank or another bank group,
   against the age-cap rule. The picks now order aged entries by age alone,
   and `lh_sched_pick_chk` checks it in every test. No directed test of the
-  case is written, and the starvation bound is still not proved.
+  case is written.
+- The scheduler's starvation bound is stated in the interface specification
+  and checked for every read and write by `lh_sched_starve_chk`. In the 17
+  subchannel tests that were run with it, the longest wait was 1,022 cycles
+  against a bound of 47,213 or more. `make formal-sched` (a bounded search of
+  a tighter bound at two-entry queues, depth 30) has not been run to the end,
+  and the stated formula is not proved.
 - A same-bank refresh at its postponement bound was held off by row commands
   to the other bank indices of its rank (`make test-subch_ref_busy_rank`),
   which kept a bank with mitigation work waiting past the mitigation bound.
@@ -291,8 +297,7 @@ Other known weaknesses and gaps:
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
 - `make pnr`, the gate-level test and `make coverage` are not written yet,
-  so no layout, gate-level or coverage figure exists. The scheduler's
-  starvation bound is not stated as a number nor proved.
+  so no layout, gate-level or coverage figure exists.
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
