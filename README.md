@@ -261,9 +261,11 @@ Other known weaknesses and gaps:
   and `lh_sched_pick_chk` checks it in every test. No directed test of the
   case is written.
 - The scheduler's starvation bound is stated in the interface specification
-  and checked for every read and write by `lh_sched_starve_chk`. In the 17
-  subchannel tests that were run with it, the longest wait was 1,022 cycles
-  against a bound of 47,213 or more. `make formal-sched` (a bounded search of
+  and checked for every read and write by `lh_sched_starve_chk`. The 17
+  subchannel tests that passed with it waited at most 4,222 cycles (a read in
+  `subch_mit_faw`, bound 182,174). `subch_pw_urgency` and
+  `subch_ref_busy_rank` reached the 900-second time-out at a load average near
+  50 and were not run again, and no top-level test was run with the checker. `make formal-sched` (a bounded search of
   a tighter bound at two-entry queues, depth 30) has not been run to the end,
   and the stated formula is not proved.
 - A same-bank refresh at its postponement bound was held off by row commands
