@@ -54,9 +54,10 @@ the known-issues list.
        bound covers VOQ head to issue.
      - ``top_qos_starve``. The bound is stated in the interface specification
        and checked for every request by ``lh_sched_starve_chk`` in the
-       subchannel and top-level tests. ``make formal-sched`` checks a tighter
-       bound of its model at two-entry queues to depth 30, which does not
-       prove the stated formula (see the verification document).
+       subchannel and top-level tests. ``make formal-sched`` searches a
+       tighter bound of its model at two-entry queues to depth 30 and fails
+       at step 18, and the stated formula is not proved (see the verification
+       document).
    * - 5
      - Reset and every tracker or map apply made all sub-banks HEAVY, so
        benign traffic was sampled and mitigated.
