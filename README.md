@@ -267,8 +267,9 @@ Other known weaknesses and gaps:
   `subch_ref_busy_rank` reached the 900-second time-out at a load average near
   50 and were not run again, and no top-level test was run with the checker. `make formal-sched` (a bounded search of
   a tighter bound at two-entry queues, depth 30) fails at step 18 with a wait
-  of 17 cycles against its bound of 16, whose trace has not been read, so it
-  runs in `make formal-full` only. The stated formula is not proved.
+  of 17 cycles against its bound of 16, spent on mitigation and refresh at its
+  bound on both banks, which the row priority puts first, so it runs in
+  `make formal-full` only until its bound is set again. The stated formula is not proved.
 - A same-bank refresh at its postponement bound was held off by row commands
   to the other bank indices of its rank (`make test-subch_ref_busy_rank`),
   which kept a bank with mitigation work waiting past the mitigation bound.
