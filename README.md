@@ -265,7 +265,10 @@ Other known weaknesses and gaps:
   subchannel tests that passed with it waited at most 4,222 cycles (a read in
   `subch_mit_faw`, bound 182,174). `subch_pw_urgency` and
   `subch_ref_busy_rank` reached the 900-second time-out at a load average near
-  50 and were not run again, and no top-level test was run with the checker. `make formal-sched` (a bounded search of
+  50 and were not run again. `top_smoke`, `top_qos_starve`, `top_random` and
+  `top_rand_bw` pass with it, with a longest wait of 726 cycles (a read in
+  `top_qos_starve`) against a bound of 473,694. `top_reduced_random` was not
+  run with it. `make formal-sched` (a bounded search of
   a tighter bound at two-entry queues, depth 30) fails at step 18 with a wait
   of 17 cycles against its bound of 16, spent on mitigation and refresh at its
   bound on both banks, which the row priority puts first, so it runs in
