@@ -263,7 +263,7 @@ Other known weaknesses and gaps:
 - The scheduler's starvation bound is stated in the interface specification
   and checked for every read and write by `lh_sched_starve_chk`. The 17
   subchannel tests that passed with it waited at most 4,222 cycles (a read in
-  `subch_mit_faw`, bound 182,174). `subch_pw_urgency` and
+  `subch_mit_faw`, bound 182,174 from an earlier, lower form of the bound). `subch_pw_urgency` and
   `subch_ref_busy_rank` reached the 900-second time-out at a load average near
   50 and were not run again. `top_smoke`, `top_qos_starve`, `top_random` and
   `top_rand_bw` pass with it, with a longest wait of 726 cycles (a read in
