@@ -348,7 +348,20 @@ Other known weaknesses and gaps:
   aged entry of a higher class, the preferred rank or another bank group,
   against the age-cap rule. The picks now order aged entries by age alone,
   and `lh_sched_pick_chk` checks it in every test. No directed test of the
-  case is written, and the starvation bound is still not proved.
+  case is written.
+- The scheduler's starvation bound is stated in the interface specification
+  and checked for every read and write by `lh_sched_starve_chk`. The 17
+  subchannel tests that passed with it waited at most 4,222 cycles (a read in
+  `subch_mit_faw`, bound 182,174 from an earlier, lower form of the bound). `subch_pw_urgency` and
+  `subch_ref_busy_rank` reached the 900-second time-out at a load average near
+  50 and were not run again. `top_smoke`, `top_qos_starve`, `top_random` and
+  `top_rand_bw` pass with it, with a longest wait of 726 cycles (a read in
+  `top_qos_starve`) against a bound of 473,694. `top_reduced_random` was not
+  run with it. `make formal-sched` (a bounded search of
+  a tighter bound at two-entry queues, depth 30) fails at step 18 with a wait
+  of 17 cycles against its bound of 16, spent on mitigation and refresh at its
+  bound on both banks, which the row priority puts first, so it runs in
+  `make formal-full` only until its bound is set again. The stated formula is not proved.
 - A same-bank refresh at its postponement bound was held off by row commands
   to the other bank indices of its rank (`make test-subch_ref_busy_rank`),
   which kept a bank with mitigation work waiting past the mitigation bound.
