@@ -236,6 +236,18 @@ A VOQ head that has waited ``INS_AGE_CAP`` cycles wins whatever its class. A
 port with ``PORT_CAP`` entries of a queue gets no more until one leaves. The
 write insertion of a cycle is ordered before its read insertion.
 
+Each arbiter orders every pair of ports from the aged bits, the classes and the
+round-robin pointer, none of which depends on whether a port is blocked. The
+blocked bits, which carry the bank-limit lookup and the queue-full flags, then
+pass through a single AND-OR to the grant. The grant is one-hot, so the chosen
+request and port are formed by AND-OR instead of a priority mux.
+
+A waiting scrub request holds the port insertions of its kind back, so that
+``scrub_rd_ready`` and ``scrub_wr_ready`` depend only on the registered queue
+occupancy (and for the write-back on its drop compares), not on the arbiters.
+The scrub has at most one line outstanding, so this costs the ports one
+insertion cycle per scrub read and per write-back.
+
 A read is also held back while its port has four entries of its bank in the
 read queue. ``lh_sched_ins`` keeps a 3-bit count per port and bank (256 counts
 in the full build, 32 in the reduced), raised by the port's read insertion and
@@ -397,7 +409,11 @@ Queue compare arrays
 Every compare array of the queues serves a rule in every cycle in which it
 can change an entry. Line compares are made only against the request being
 inserted, and their results are held as registered dependency bits and
-indices.
+indices. Two arrays are placed ahead of the insertion arbiters instead of
+behind them. The row hit of a new read is looked up for the request that every
+port offers (its first open hold slot or its VOQ head) and for the scrub read,
+and the grant selects one result. The scrub write-back has its own line
+compares, so that ``scrub_wr_ready`` does not wait for the insertion mux.
 
 ==========================  ===================  =================================
 array                       size                 needed for
@@ -406,10 +422,14 @@ read insertion against      64 line compares     rule 6 (older read of the line,
 the read queue                                   its index, class inheritance)
 read insertion against      32 line compares     rule 2 (read waits for the
 the write queue                                  youngest write to its line)
-write insertion against     32 line compares     rules 3 and 7 (write order, and
-the write queue                                  a scrub write-back, which is
-                                                 offered only in a cycle without
-                                                 a port write)
+write insertion against     32 line compares     rule 3 (write order)
+the write queue
+scrub write-back against    32 line compares     rule 7 (a port write to the
+the write queue                                  line is queued)
+read offers and scrub       5 bank and row       row hit of the new read entry
+read                        lookups with
+                            ``cmd0`` and
+                            ``cmd1``
 youngest match              64 x 64, 2 x 32 x    indices of rules 2, 3 and 6
                             32 AND-OR
 row hit update              96 bank and row      registered row-hit bits for the
@@ -532,14 +552,15 @@ port                   dir    width  meaning
 =====================  =====  =====  ===============================================
 scrub_rd_valid         in     1      a scrub read waits for insertion
 scrub_rd_addr          in     31     its decoded address
-scrub_rd_ready         out    1      inserted this cycle, only in a cycle in which
-                                     no port read is inserted
+scrub_rd_ready         out    1      inserted this cycle, port reads are held
+                                     back while scrub_rd_valid is high
 scrub_wr_valid         in     1      a scrub write-back waits for insertion
 scrub_wr_addr          in     31     its decoded address
 scrub_wr_data          in     512    the corrected line, held while valid and in
                                      the cycle after ready
-scrub_wr_ready         out    1      taken this cycle (inserted or dropped), only
-                                     in a cycle in which no port write is inserted
+scrub_wr_ready         out    1      taken this cycle (inserted or dropped), port
+                                     writes are held back while scrub_wr_valid
+                                     is high
 =====================  =====  =====  ===============================================
 
 Scrub entries have class 0, no port and no port cap. A scrub write-back is a

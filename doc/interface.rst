@@ -370,9 +370,10 @@ Each request takes a two-bit class from ``QOS_MAP`` indexed by its AxQOS, as
 ``QOS_MAP`` stands at the AR or AW handshake. A
 higher class is preferred when line requests enter a subchannel and when column
 commands are picked. Neither choice starves a lower class: a request that waits
-at the head of its port's queue for ``INS_AGE_CAP`` cycles is inserted next,
-and an entry that waits in a subchannel queue for ``AGE_CAP`` cycles is issued
-ahead of every younger entry.
+at the head of its port's queue for ``INS_AGE_CAP`` cycles is inserted next
+(a waiting patrol scrub request of the subchannel still goes first), and an
+entry that waits in a subchannel queue for ``AGE_CAP`` cycles is issued ahead
+of every younger entry.
 
 Each port may hold at most ``PORT_CAP.RD`` entries of a subchannel's read queue
 and ``PORT_CAP.WR`` entries of its write queue. A port may also hold at most
@@ -1297,10 +1298,10 @@ later. A line has completed when its read has returned and its write-back, if
 it has one, has been inserted or dropped. A pass therefore takes at least N
 times the interval, which sets the scrub period. The scrub has at most one line
 outstanding per subchannel. Its read
-is an ordinary entry of the read queue with the lowest class. It enters the
-queue only in a cycle in which no port read is inserted into that subchannel,
-and it counts against no port cap. Once queued it obeys the ordering rules and
-the age cap like any read.
+is an ordinary entry of the read queue with the lowest class. While it waits,
+no port read is inserted into that subchannel, and it enters the queue in the
+first cycle in which the queue has a free entry. It counts against no port cap.
+Once queued it obeys the ordering rules and the age cap like any read.
 
 The outcome of the scrub read decides what happens to the line.
 
@@ -1315,8 +1316,8 @@ uncorrectable      no write-back, the line keeps its data and check bits
 
 A scrub read is counted and logged like any other read (see `Error
 correction`_). The write-back is an entry of the write queue with the lowest
-class. It enters the queue only in a cycle in which no port write is inserted
-into that subchannel.
+class. While it waits, no port write is inserted into that subchannel, and it
+enters the queue in the first cycle in which the queue has a free entry.
 
 A scrub write-back never overwrites a port write. It is dropped if a port write
 to the same line issues (WR or WRA) between the scrub read's insertion into the

@@ -109,11 +109,14 @@ module lh_sched #(
   wire [1:0] port_rd_take_port;
   wire [BANK_IDX_W-1:0] port_rd_take_bank;
   wire hold_empty;
+  wire [`LH_PORTS*`LH_A_W-1:0] rd_offer_addr;
 
   lh_sched_ins u_ins (
       .clk(queue_clk),
       .rst_n(rst_n),
       .run(run),
+      .scrub_rd_valid(scrub_rd_valid),
+      .scrub_wr_valid(scrub_wr_valid),
       .cfg_ins_age_cap(cfg_ins_age_cap),
       .cfg_port_cap_rd(cfg_port_cap_rd),
       .cfg_port_cap_wr(cfg_port_cap_wr),
@@ -136,11 +139,14 @@ module lh_sched #(
       .wr_insert(wr_insert),
       .wr_insert_port(wr_insert_port),
       .wr_insert_req(wr_insert_req),
+      .rd_offer_addr(rd_offer_addr),
       .hold_empty(hold_empty)
   );
 
-  // scrub insertion, only in a cycle without a port insertion of its kind
-  wire scrub_rd_take = scrub_rd_valid & ~rd_insert & ~rq_full;
+  // scrub insertion
+  // a waiting scrub request holds the port insertions of its kind back, so that its ready
+  // depends only on queue occupancy and not on the insertion arbiters
+  wire scrub_rd_take = scrub_rd_valid & ~rq_full;
   wire rq_insert = rd_insert | scrub_rd_take;
   wire [`LH_RQ_W-1:0] scrub_rd_req = {scrub_rd_addr, {(`LH_RQ_ADDR) {1'b0}}};
   wire [`LH_RQ_W-1:0] rq_insert_req = rd_insert ? rd_insert_req : scrub_rd_req;
@@ -158,7 +164,7 @@ module lh_sched #(
       (bank_row[issue_col_bank*`LH_ROW_W+:`LH_ROW_W] == scrub_wr_addr[`LH_A_ROW+:`LH_ROW_W]);
   wire scrub_wr_queued;
   wire scrub_wr_drop = scrub_wr_queued | scrub_wr_issued;
-  wire scrub_wr_take = scrub_wr_valid & ~wr_insert & (scrub_wr_drop | ~wq_full);
+  wire scrub_wr_take = scrub_wr_valid & (scrub_wr_drop | ~wq_full);
   wire scrub_wr_insert = scrub_wr_take & ~scrub_wr_drop;
   wire wq_insert = wr_insert | scrub_wr_insert;
   wire [`LH_WQ_W-1:0] scrub_wr_req = {scrub_wr_addr, {(`LH_WQ_ADDR) {1'b0}}};
@@ -166,6 +172,48 @@ module lh_sched #(
 
   assign scrub_rd_ready = scrub_rd_take;
   assign scrub_wr_ready = scrub_wr_take;
+
+  // row hit of every read offer
+  // the hit of each port's offer and of the scrub read is looked up ahead of the insertion
+  // arbiter, which then selects one, because the lookup behind the arbiter misses the cycle
+  wire [3:0] issue_row_op = cmd0_reg[`LH_C_OP+:4];
+  wire [5:0] issue_row_wide = {cmd0_reg[`LH_C_RANK], cmd0_reg[`LH_C_BG+:3], cmd0_reg[`LH_C_BANK+:2]};
+  wire [BANK_IDX_W-1:0] issue_row_bank = issue_row_wide[BANK_IDX_W-1:0];
+  wire issue_row_wide_unused = ^issue_row_wide;
+  wire issue_act = (issue_row_op == `LH_OP_ACT);
+  wire issue_close_rank = (issue_row_op == `LH_OP_PREAB);
+  wire issue_close_bank = (issue_row_op == `LH_OP_PRE);
+  wire issue_col_close = (issue_col_op == `LH_OP_RDA) || (issue_col_op == `LH_OP_WRA);
+  wire [(`LH_PORTS+1)*`LH_A_W-1:0] offer_addr;
+  reg [`LH_PORTS:0] offer_hit;
+  reg [BANK_IDX_W-1:0] offer_bank;
+  reg [`LH_ROW_W-1:0] offer_row;
+  reg offer_open;
+  integer h;
+
+  assign offer_addr = {scrub_rd_addr, rd_offer_addr};
+
+  always @(*) begin
+    for (h = 0; h <= `LH_PORTS; h = h + 1) begin
+      offer_bank = offer_addr[h*`LH_A_W+`LH_A_BANK+:BANK_IDX_W];
+      offer_row = offer_addr[h*`LH_A_W+`LH_A_ROW+:`LH_ROW_W];
+      offer_open = bank_open[offer_bank];
+      offer_hit[h] = bank_row[offer_bank*`LH_ROW_W+:`LH_ROW_W] == offer_row;
+      if (issue_act && issue_row_bank == offer_bank) begin
+        offer_open = 1'b1;
+        offer_hit[h] = cmd0_reg[`LH_C_ROW+:`LH_ROW_W] == offer_row;
+      end
+      if ((issue_close_bank && issue_row_bank == offer_bank) ||
+          (issue_close_rank && cmd0_reg[`LH_C_RANK] == offer_addr[h*`LH_A_W+`LH_A_RANK]) ||
+          (issue_col_close && issue_col_bank == offer_bank)) begin
+        offer_open = 1'b0;
+      end
+      offer_hit[h] = offer_hit[h] & offer_open;
+    end
+  end
+
+  wire [`LH_PORTS-1:0] port_offer_hit = offer_hit[`LH_PORTS-1:0];
+  wire rq_insert_hit = rd_insert ? port_offer_hit[rd_insert_port] : offer_hit[`LH_PORTS];
 
   // column readiness with the closing bits
   wire [BANKS-1:0] closing;
@@ -238,7 +286,6 @@ module lh_sched #(
   wire [`LH_RQ_DEPTH*BANK_IDX_W-1:0] rq_bank;
   wire rq_eligible_any;
   wire rq_aged_any;
-  wire rq_insert_hit;
   wire [`LH_RQ_IDX_W:0] rq_act_hits;
 
   lh_sched_rq u_rq (
@@ -249,6 +296,7 @@ module lh_sched #(
       .insert_port(rd_insert_port),
       .insert_scrub(scrub_rd_take),
       .insert_req(rq_insert_req),
+      .insert_hit(rq_insert_hit),
       .insert_wdep_valid(rd_wdep_valid),
       .insert_wdep_idx(rd_wdep_idx),
       .full(rq_full),
@@ -256,8 +304,6 @@ module lh_sched #(
       .port_count(rq_port_count),
       .cmd0(cmd0_reg),
       .cmd1(cmd1_reg),
-      .bank_open(bank_open),
-      .bank_row(bank_row),
       .cas_allowed(rd_allowed),
       .act_allowed(demand_act_allowed),
       .rank_prefer(rank_prefer),
@@ -279,7 +325,6 @@ module lh_sched #(
       .entry_aged(rq_aged),
       .entry_bank(rq_bank),
       .rank_waiting(rq_rank_waiting),
-      .insert_row_hit(rq_insert_hit),
       .act_row_hits(rq_act_hits),
       .eligible_any(rq_eligible_any),
       .aged_any(rq_aged_any)
@@ -322,6 +367,7 @@ module lh_sched #(
       .insert_port(wr_insert_port),
       .insert_scrub(scrub_wr_insert),
       .insert_req(wq_insert_req),
+      .scrub_addr(scrub_wr_addr),
       .scrub_match(scrub_wr_queued),
       .scrub_data(scrub_wr_data),
       .rd_insert(rq_insert),

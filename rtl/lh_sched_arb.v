@@ -17,46 +17,32 @@ module lh_sched_arb #(
   reg  [1:0]       last_reg;
 
   wire [PORTS-1:0] eligible = request & ~blocked;
-  reg  [PORTS-1:0] narrowed;
-  reg  [PORTS-1:0] top_class;
-  reg  [PORTS-1:0] class_low;
+  reg  [PORTS*3-1:0] key;
+  reg  [PORTS*2-1:0] turn;
+  reg  [PORTS*PORTS-1:0] beaten;
   reg  [PORTS-1:0] grant_comb;
-  reg  [1:0]       port;
-  reg              taken;
 
   integer p;
-  integer k;
+  integer q;
 
-  // aged heads first, then the highest waiting class
+  // aged heads first, then the highest class, then round robin from the port after the last grant
+  // the order between every two ports is settled from the classes and registers alone, so that
+  // the late blocked bits pass through one AND-OR level to the grant
   always @* begin
-    top_class = {PORTS{1'b0}};
-    class_low = {PORTS{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
-      top_class[p] = request_class[p*2+1];
-      class_low[p] = request_class[p*2];
+      key[p*3+:3] = {aged_reg[p], request_class[p*2+:2]};
+      turn[p*2+:2] = p[1:0] - last_reg - 2'd1;
     end
 
-    narrowed = eligible;
-    if (|(narrowed & aged_reg)) begin
-      narrowed = narrowed & aged_reg;
-    end
-    if (|(narrowed & top_class)) begin
-      narrowed = narrowed & top_class;
-    end
-    if (|(narrowed & class_low)) begin
-      narrowed = narrowed & class_low;
-    end
-
-    // round robin from the port after the last grant
-    grant_comb = {PORTS{1'b0}};
-    taken = 1'b0;
-    port = last_reg;
-    for (k = 0; k < PORTS; k = k + 1) begin
-      port = port + 2'd1;
-      if (!taken && narrowed[port]) begin
-        grant_comb[port] = 1'b1;
-        taken = 1'b1;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      for (q = 0; q < PORTS; q = q + 1) begin
+        beaten[p*PORTS+q] = (key[q*3+:3] > key[p*3+:3]) ||
+            ((key[q*3+:3] == key[p*3+:3]) && (turn[q*2+:2] < turn[p*2+:2]));
       end
+    end
+
+    for (p = 0; p < PORTS; p = p + 1) begin
+      grant_comb[p] = eligible[p] & ~|(eligible & beaten[p*PORTS+:PORTS]);
     end
   end
 

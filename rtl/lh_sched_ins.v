@@ -7,6 +7,8 @@ module lh_sched_ins #(
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         run,
+    input  wire                         scrub_rd_valid,
+    input  wire                         scrub_wr_valid,
     input  wire [15:0]                  cfg_ins_age_cap,
     input  wire [6:0]                   cfg_port_cap_rd,
     input  wire [5:0]                   cfg_port_cap_wr,
@@ -29,6 +31,7 @@ module lh_sched_ins #(
     output reg                          wr_insert,
     output reg  [1:0]                   wr_insert_port,
     output reg  [`LH_WQ_W-1:0]          wr_insert_req,
+    output wire [`LH_PORTS*`LH_A_W-1:0] rd_offer_addr,
     output wire                         hold_empty
 );
 
@@ -47,8 +50,10 @@ module lh_sched_ins #(
     for (p = 0; p < `LH_PORTS; p = p + 1) begin : g_port
       assign rd_class[p*2+:2] = rd_offer_req[p*`LH_RQ_W+`LH_RQ_CLASS+:2];
       assign wr_class[p*2+:2] = wr_voq_req[p*`LH_WQ_W+`LH_WQ_CLASS+:2];
-      assign rd_blocked[p] = ~run | rq_full | (rd_port_count[p*7+:7] >= cfg_port_cap_rd) | ~rd_offer[p];
-      assign wr_blocked[p] = ~run | wq_full | (wr_port_count[p*6+:6] >= cfg_port_cap_wr);
+      assign rd_offer_addr[p*`LH_A_W+:`LH_A_W] = rd_offer_req[p*`LH_RQ_W+`LH_RQ_ADDR+:`LH_A_W];
+      assign rd_blocked[p] = ~run | scrub_rd_valid | rq_full | (rd_port_count[p*7+:7] >= cfg_port_cap_rd) |
+          ~rd_offer[p];
+      assign wr_blocked[p] = ~run | scrub_wr_valid | wq_full | (wr_port_count[p*6+:6] >= cfg_port_cap_wr);
     end
   endgenerate
 
@@ -190,7 +195,7 @@ module lh_sched_ins #(
       .grant(wr_grant)
   );
 
-  // selected heads
+  // selected heads, an AND-OR of the one-hot grants
   integer i;
 
   always @* begin
@@ -201,14 +206,10 @@ module lh_sched_ins #(
     wr_insert_port = 2'd0;
     wr_insert_req = {`LH_WQ_W{1'b0}};
     for (i = 0; i < `LH_PORTS; i = i + 1) begin
-      if (rd_grant[i]) begin
-        rd_insert_port = i[1:0];
-        rd_insert_req = rd_offer_req[i*`LH_RQ_W+:`LH_RQ_W];
-      end
-      if (wr_grant[i]) begin
-        wr_insert_port = i[1:0];
-        wr_insert_req = wr_voq_req[i*`LH_WQ_W+:`LH_WQ_W];
-      end
+      rd_insert_port = rd_insert_port | ({2{rd_grant[i]}} & i[1:0]);
+      rd_insert_req = rd_insert_req | ({`LH_RQ_W{rd_grant[i]}} & rd_offer_req[i*`LH_RQ_W+:`LH_RQ_W]);
+      wr_insert_port = wr_insert_port | ({2{wr_grant[i]}} & i[1:0]);
+      wr_insert_req = wr_insert_req | ({`LH_WQ_W{wr_grant[i]}} & wr_voq_req[i*`LH_WQ_W+:`LH_WQ_W]);
     end
   end
 

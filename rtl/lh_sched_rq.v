@@ -13,6 +13,7 @@ module lh_sched_rq #(
     input  wire [1:0]                   insert_port,
     input  wire                         insert_scrub,
     input  wire [`LH_RQ_W-1:0]          insert_req,
+    input  wire                         insert_hit,
     input  wire                         insert_wdep_valid,
     input  wire [`LH_WQ_IDX_W-1:0]      insert_wdep_idx,
     output wire                         full,
@@ -20,8 +21,6 @@ module lh_sched_rq #(
     output wire [`LH_PORTS*7-1:0]       port_count,
     input  wire [`LH_CMD_W-1:0]         cmd0,
     input  wire [`LH_CMD_W-1:0]         cmd1,
-    input  wire [BANKS-1:0]             bank_open,
-    input  wire [BANKS*`LH_ROW_W-1:0]   bank_row,
     input  wire [BANKS-1:0]             cas_allowed,
     input  wire [BANKS-1:0]             act_allowed,
     input  wire                         rank_prefer,
@@ -43,7 +42,6 @@ module lh_sched_rq #(
     output wire [DEPTH-1:0]             entry_aged,
     output wire [DEPTH*BANK_IDX_W-1:0]  entry_bank,
     output wire [1:0]                   rank_waiting,
-    output wire                         insert_row_hit,
     output reg  [IDX_W:0]               act_row_hits,
     output wire                         eligible_any,
     output wire                         aged_any
@@ -105,13 +103,9 @@ module lh_sched_rq #(
   // new entry: line matches, youngest older read of the line and its row hit
   wire [`LH_A_W-1:0] insert_addr = insert_req[`LH_RQ_ADDR+:`LH_A_W];
   wire [1:0] insert_class = insert_req[`LH_RQ_CLASS+:2];
-  wire [BANK_IDX_W-1:0] insert_bank = insert_addr[`LH_A_BANK+:BANK_IDX_W];
-  wire insert_rank = insert_addr[`LH_A_RANK];
   reg [DEPTH-1:0] line_match;
   wire [DEPTH-1:0] youngest_match;
   reg [IDX_W-1:0] rdep_idx;
-  reg insert_open;
-  reg insert_hit;
 
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
@@ -123,18 +117,6 @@ module lh_sched_rq #(
         rdep_idx = rdep_idx | i[IDX_W-1:0];
       end
     end
-
-    insert_open = bank_open[insert_bank];
-    insert_hit = bank_row[insert_bank*`LH_ROW_W+:`LH_ROW_W] == insert_addr[`LH_A_ROW+:`LH_ROW_W];
-    if (row_act && row_bank == insert_bank) begin
-      insert_open = 1'b1;
-      insert_hit = row_row == insert_addr[`LH_A_ROW+:`LH_ROW_W];
-    end
-    if ((row_pre && row_bank == insert_bank) || (row_preab && row_rank == insert_rank) ||
-        (col_ap && col_bank == insert_bank)) begin
-      insert_open = 1'b0;
-    end
-    insert_hit = insert_hit & insert_open;
   end
 
   // youngest matching read: no other match is younger
@@ -371,7 +353,6 @@ module lh_sched_rq #(
   end
 
   assign rank_waiting = rank_hits;
-  assign insert_row_hit = insert_hit;
   assign eligible_any = |(valid_reg & ~wdep_reg & ~rdep_reg);
   assign aged_any = |(valid_reg & aged_reg & ~wdep_reg & ~rdep_reg);
 

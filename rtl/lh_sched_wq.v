@@ -13,6 +13,7 @@ module lh_sched_wq #(
     input  wire [1:0]                          insert_port,
     input  wire                                insert_scrub,
     input  wire [`LH_WQ_W-1:0]                 insert_req,
+    input  wire [`LH_A_W-1:0]                  scrub_addr,
     output wire                                scrub_match,
     input  wire [`LH_LINE_W-1:0]               scrub_data,
     input  wire                                rd_insert,
@@ -151,6 +152,7 @@ module lh_sched_wq #(
   wire insert_rank = insert_addr[`LH_A_RANK];
   reg [DEPTH-1:0] wr_match;
   reg [DEPTH-1:0] rd_match;
+  reg [DEPTH-1:0] scrub_line_match;
   reg [DEPTH-1:0] wr_youngest;
   reg [DEPTH-1:0] rd_youngest;
   reg [IDX_W-1:0] wdep_idx;
@@ -162,6 +164,7 @@ module lh_sched_wq #(
     for (i = 0; i < DEPTH; i = i + 1) begin
       wr_match[i] = valid_reg[i] & (addr_reg[i] == insert_addr);
       rd_match[i] = valid_reg[i] & (addr_reg[i] == rd_insert_addr);
+      scrub_line_match[i] = valid_reg[i] & (addr_reg[i] == scrub_addr);
     end
     for (i = 0; i < DEPTH; i = i + 1) begin
       wr_youngest[i] = wr_match[i];
@@ -199,9 +202,9 @@ module lh_sched_wq #(
     insert_hit = insert_hit & insert_open;
   end
 
-  // a scrub write-back is offered only in a cycle without a port write, and then it is the
-  // insertion address, so the write matches tell whether a port write to its line is queued
-  assign scrub_match = |wr_match;
+  // The scrub write-back has its own line compares, although it is inserted only in a cycle
+  // without a port write, so that scrub_wr_ready does not wait for the write arbiter.
+  assign scrub_match = |scrub_line_match;
 
   // the write taken in the same cycle is ordered before the read
   wire rd_bypass = insert & (insert_addr == rd_insert_addr);
