@@ -315,6 +315,12 @@ module tb_lh_subch;
   int refab_count[RANKS];
   int refsb_count[RANKS];
 
+  // age order watch
+  bit age_watch;
+  addr_t age_older_addr;
+  addr_t age_younger_addr;
+  bit age_both_ready;
+
   // next-cycle drive
   logic [PORTS-1:0] rd_valid_next;
   logic [PORTS*`LH_RQ_W-1:0] rd_req_next;
@@ -694,6 +700,21 @@ module tb_lh_subch;
     end
   endfunction
 
+  // both reads of an age case offered for a column command, past the age cap, in one cycle
+  function automatic void age_cycle();
+    bit older_ready;
+    bit younger_ready;
+    older_ready = 1'b0;
+    younger_ready = 1'b0;
+    for (int i = 0; i < `LH_RQ_DEPTH; i++) begin
+      if (dut.u_sched.u_rq.cas_candidate[i] && dut.u_sched.u_rq.aged_reg[i]) begin
+        if (dut.u_sched.u_rq.addr_reg[i] == age_older_addr) older_ready = 1'b1;
+        if (dut.u_sched.u_rq.addr_reg[i] == age_younger_addr) younger_ready = 1'b1;
+      end
+    end
+    if (older_ready && younger_ready) age_both_ready = 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_voq_valid <= '0;
@@ -713,6 +734,7 @@ module tb_lh_subch;
       if (ecc_event_valid && ecc_event[`LH_EV_SOURCE+:2] == 2'd2) scrub_events++;
       if (scrub_pass_event) scrub_passes++;
       phy_cycle(cycle);
+      if (age_watch) age_cycle();
       port_cycle(cycle);
       rd_voq_valid <= rd_valid_next;
       rd_voq_req <= rd_req_next;
@@ -1317,6 +1339,53 @@ module tb_lh_subch;
                      passed, others.size()));
   endtask
 
+  // An opener read leaves a row open and a write then holds every read of its rank for T_WTR.
+  // The two reads of the case are inserted behind the write, older first, pass the age cap and
+  // become column candidates in the same cycle, where the younger one is preferred by the level
+  // under test. The older read's RD must come first.
+  task automatic age_case(string what, addr_t open_addr, addr_t write_addr, addr_t older_addr,
+                          int older_class, addr_t younger_addr, int younger_class);
+    tb_read opener;
+    tb_write w;
+    tb_read older;
+    tb_read younger;
+    opener = add_read(2, open_addr, 0);
+    wait_read_returned(opener);
+    w = add_write(3, write_addr, 0, 1'b0, random_line(), '1);
+    while (w.issue < 0) tick();
+
+    age_older_addr = older_addr;
+    age_younger_addr = younger_addr;
+    age_both_ready = 1'b0;
+    age_watch = 1'b1;
+    older = add_read(0, older_addr, older_class);
+    wait_read_inserted(older);
+    younger = add_read(1, younger_addr, younger_class);
+    wait_read_returned(older);
+    wait_read_returned(younger);
+    age_watch = 1'b0;
+
+    $display("%s: write WR at %0d, older read inserted %0d RD %0d, younger read inserted %0d RD %0d, both aged candidates in one cycle %0b",
+             what, w.issue, older.ins, older.issue, younger.ins, younger.issue, age_both_ready);
+    if (!age_both_ready) fail($sformatf("%s: the two reads were never aged candidates together", what));
+    if (younger.issue <= older.issue)
+      fail($sformatf("%s: younger aged read RD at %0d passed the older one at %0d", what, younger.issue,
+                     older.issue));
+    tick(100);
+  endtask
+
+  task automatic mode_age_order();
+    // rows of rank 0 bank group 2 and of the write's group stay open through the case
+    age_case("age_order class", make_addr(0, 2, 0, 400, 1), make_addr(0, 1, 0, 400, 2),
+             make_addr(0, 2, 0, 400, 3), 0, make_addr(0, 2, 0, 400, 4), 3);
+    age_case("age_order group", make_addr(0, 2, 1, 410, 1), make_addr(0, 1, 1, 410, 2),
+             make_addr(0, 1, 1, 410, 3), 0, make_addr(0, 2, 1, 410, 4), 0);
+    if (RANKS > 1)
+      age_case("age_order rank", make_addr(0, 3, 2, 420, 1), make_addr(1, 3, 2, 420, 2),
+               make_addr(0, 3, 2, 420, 3), 0, make_addr(1, 3, 2, 420, 4), 0);
+    drain("age_order");
+  endtask
+
   task automatic mode_urgency_pass();
     longint worst_write;
     longint worst_read;
@@ -1619,6 +1688,7 @@ module tb_lh_subch;
     cycle = 0;
     running = 1'b0;
     watchdog_limit = 200000;
+    age_watch = 1'b0;
     phy_mode = 1'b0;
     phy_err_last = -1;
     phy_err_count = 0;
@@ -1673,6 +1743,14 @@ module tb_lh_subch;
         rh_t = 13'd16;
         rh_l = 13'd8;
       end
+      "age_order": begin
+        config_refresh(1, 1, 4, 4, 65535, 65535, 0);
+        cfg_age_cap = 16'd4;
+        cfg_t_wtr_s = 8'd40;
+        cfg_t_wtr_l = 8'd40;
+        cfg_t_rank = 8'd40;
+        cfg_page_idle_close = 16'd2000;
+      end
       "act_rate": begin
         config_refresh(1, 1, 4, 4, 65535, 65535, 0);
         cfg_page_policy = 2'd2;
@@ -1712,6 +1790,7 @@ module tb_lh_subch;
       "scrub": mode_scrub();
       "mit_faw": mode_mit_faw();
       "ref_busy_rank": mode_ref_busy_rank();
+      "age_order": mode_age_order();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
