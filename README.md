@@ -245,21 +245,26 @@ Other known weaknesses and gaps:
   the full build failed by 719.9 ps in lh_sched. The figures have no wire
   load, so they do not show that the tracker update stage, the scheduler's
   picks or the W path of a port will hold after layout.
-- lh_sched alone fails 320 MHz by 514.3 ps (68 endpoints) under the unit
-  constraints, which give every port 30% of the cycle. The picks now
-  compare entries in pairs from registered state and meet the clock, but
-  four groups through the insertion stage still fail: `run` to
-  `scrub_wr_ready` (-514.3 ps), the read VOQ heads through the insertion
-  arbiter to the registered insertion hits of the row picker (-460.2 ps, 64
-  endpoints), to `scrub_rd_ready` (-208.3 ps) and, through the hold slots,
-  to `rd_voq_ready` (-71.7 ps). A change that computes the row hit of every
-  read head ahead of the arbiter reached -51.3 ps in one unit run but was not
-  run at the top level and is not merged.
+- lh_sched alone failed 320 MHz by 514.3 ps (68 endpoints) under the unit
+  constraints, which give every port 30% of the cycle, in four groups
+  through the insertion stage: `run` to `scrub_wr_ready` (-514.3 ps), the
+  read VOQ heads through the insertion arbiter to the registered insertion
+  hits of the row picker (-460.2 ps, 64 endpoints), to `scrub_rd_ready`
+  (-208.3 ps) and, through the hold slots, to `rd_voq_ready` (-71.7 ps).
+  The insertion stage now looks up the row hit of every port's offer ahead
+  of the arbiter, orders the ports in pairs so that the blocked bits pass a
+  single AND-OR to the grant, and holds the port insertions back while a
+  scrub request waits, so that the scrub readies come from queue occupancy.
+  `make synth-unit UNIT=lh_sched` has not been run on this change, so its
+  slack is not known, and the top-level tests have not been run on it either.
 - Before this round an entry past the age cap could be passed by a younger
   aged entry of a higher class, the preferred rank or another bank group,
   against the age-cap rule. The picks now order aged entries by age alone,
-  and `lh_sched_pick_chk` checks it in every test. No directed test of the
-  case is written, and the starvation bound is still not proved.
+  and `lh_sched_pick_chk` checks it in every test. The directed test
+  `make test-subch_age_order` builds the case for a higher class, another
+  bank group and the preferred rank. It has not yet completed a run, either
+  on this tree or on a copy with the old pick, and the starvation bound is
+  still not proved.
 - A same-bank refresh at its postponement bound was held off by row commands
   to the other bank indices of its rank (`make test-subch_ref_busy_rank`),
   which kept a bank with mitigation work waiting past the mitigation bound.
