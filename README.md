@@ -262,9 +262,11 @@ Other known weaknesses and gaps:
   against the age-cap rule. The picks now order aged entries by age alone,
   and `lh_sched_pick_chk` checks it in every test. The directed test
   `make test-subch_age_order` builds the case for a higher class, another
-  bank group and the preferred rank. It has not yet completed a run, either
-  on this tree or on a copy with the old pick, and the starvation bound is
-  still not proved.
+  bank group and the preferred rank, and passes, with both reads aged
+  candidates in one cycle in each case. On a copy with the pick of before
+  this round it fails in the first case, where `lh_sched_pick_chk` stops
+  the run before the test's own order check is reached. The starvation
+  bound is still not proved.
 - A same-bank refresh at its postponement bound was held off by row commands
   to the other bank indices of its rank (`make test-subch_ref_busy_rank`),
   which kept a bank with mitigation work waiting past the mitigation bound.
