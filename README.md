@@ -256,7 +256,9 @@ Other known weaknesses and gaps:
   single AND-OR to the grant, and holds the port insertions back while a
   scrub request waits, so that the scrub readies come from queue occupancy.
   `make synth-unit UNIT=lh_sched` has not been run on this change, so its
-  slack is not known, and the top-level tests have not been run on it either.
+  slack is not known. The full-build modes smoke, random, seq_bw, rand_bw,
+  qos_starve, scrub and ecc_scrub_race pass with it (98.6% and 70.6%,
+  unchanged), and the reduced build has not been run on it.
 - Before this round an entry past the age cap could be passed by a younger
   aged entry of a higher class, the preferred rank or another bank group,
   against the age-cap rule. The picks now order aged entries by age alone,
