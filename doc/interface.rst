@@ -100,7 +100,7 @@ signal               dir    width  notes
 ``s_apb_pstrb``      in     4      a write with any strobe clear writes nothing
 ``s_apb_pprot``      in     3      ignored
 ``s_apb_prdata``     out    32
-``s_apb_pready``     out    1      always high (no wait states)
+``s_apb_pready``     out    1      one wait state, see `Register access`_
 ``s_apb_pslverr``    out    1      see `Register access errors`_
 ===================  =====  =====  ============================================
 
@@ -450,6 +450,21 @@ a value that software writes, and the block uses the active copy, which is
 loaded from the shadow by an apply. Reads of a shadowed register return the
 shadow.
 
+Register access
+~~~~~~~~~~~~~~~
+
+Every access, read or write, takes exactly one wait state. ``s_apb_pready`` is
+low in the first cycle of the access phase and high in the second, so a
+transfer with its setup phase takes three cycles. The first cycle of the access
+phase is the access cycle. A write changes the register at the end of the
+access cycle, and a read returns the register as it is in the access cycle.
+``s_apb_prdata``, ``s_apb_pslverr`` and ``s_apb_pready`` are driven from flops
+with no path from an APB input. ``s_apb_prdata`` and ``s_apb_pslverr`` are
+valid in the cycle in which ``s_apb_pready`` is high. ``s_apb_prdata`` is zero
+for a write, and ``s_apb_pslverr`` is low in every other cycle. An access takes
+effect once, in its access cycle. Every timing rule in this document that
+names the cycle of an access phase means its access cycle.
+
 Register access errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -752,13 +767,13 @@ offset   name             access  fields                                    rese
 =======  ===============  ======  ========================================  =====
 
 ``PM_STATUS`` holds the state of rank r of subchannel s in bits 4s+2r+1 to
-4s+2r, coded 0 active, 1 power-down and 2 self-refresh. The state read in the
-access phase is that of the same cycle.
+4s+2r, coded 0 active, 1 power-down and 2 self-refresh. A read returns the
+state of its access cycle.
 
 Every counter sums all ranks and both subchannels, so a rank cycle counter can
 add up to four in one cycle. A command on ``m_phyS_cmd0`` in cycle t, and a
 state or a gated group in cycle t, is counted for an APB read whose access
-phase is in cycle t + 1 or later. The power group raises no interrupt.
+cycle is t + 1 or later. The power group raises no interrupt.
 
 In the reduced build the fields of subchannel 1 and of rank 1 read as zero.
 
@@ -1246,7 +1261,7 @@ held as written and has no effect on decoding. Reads of a rank with a mark in
 force are decoded with that device as an erasure (see `Error correction`_).
 
 Software sets or clears a mark by writing the register. A burst seen on
-``m_phyS_rdata`` in the cycle of the write's access phase or later is decoded
+``m_phyS_rdata`` in the write's access cycle or later is decoded
 with the new mark, and an earlier burst with the old one. The outcome of a
 burst, and with it the response, counters, ``IRQ_STATUS`` bits, automatic
 marking count and log record of the burst, follows the mark with which it was
@@ -1386,7 +1401,7 @@ ECC event timing
 
 Every latency of the error path is counted from a cycle seen at the ports: the
 cycle t in which ``m_phyS_rdata_valid`` is high with the burst of a read, or the
-cycle w of an APB access phase. The event of a burst seen in cycle t reaches the
+access cycle w of an APB access. The event of a burst seen in cycle t reaches the
 counters (``ECC_CE``, ``ECC_UE``, ``ECC_EC`` and the automatic marking counts),
 ``IRQ_STATUS``, the marks and the log in cycle t + 3, its event cycle, and they
 hold it from cycle t + 4.
@@ -1394,7 +1409,7 @@ hold it from cycle t + 4.
 ==============================  ============================================================
 cause                           effect
 ==============================  ============================================================
-burst seen in cycle t           decoded with the marks written by access phases in cycle t
+burst seen in cycle t           decoded with the marks written in access cycles t
                                 or earlier and the automatic marks of bursts seen in cycle
                                 t - 3 or earlier
 burst seen in cycle t           event cycle t + 3, counted, logged and its ``IRQ_STATUS``
