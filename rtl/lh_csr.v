@@ -312,6 +312,10 @@ module lh_csr (
   reg  [               3:0] throttle_force_reg;
 
   wire                      unused_apb;
+  wire                      apb_error;
+  reg                       apb_ready_reg;
+  reg                       apb_error_reg;
+  reg  [              31:0] apb_rdata_reg;
 
   wire [              31:0] ras_read_data;
   wire                      ras_mapped;
@@ -320,16 +324,30 @@ module lh_csr (
 
   assign unused_apb = ^{s_apb_pprot, s_apb_paddr[1:0]};
 
-  // apb access phase, no wait states
+  // apb access cycle, the first of the access phase
   assign word_addr = {s_apb_paddr[`LH_APB_ADDR_W-1:2], 2'b00};
-  assign apb_access = s_apb_psel && s_apb_penable;
+  assign apb_access = s_apb_psel && s_apb_penable && !apb_ready_reg;
   assign apb_write = apb_access && s_apb_pwrite;
   assign write_error = !reg_mapped || reg_read_only || (lock_reg && reg_lockable) || ras_write_error;
   assign write_en = apb_write && !write_error && (&s_apb_pstrb);
+  assign apb_error = !reg_mapped || (s_apb_pwrite && write_error);
 
-  assign s_apb_pready = 1'b1;
-  assign s_apb_pslverr = apb_access && (!reg_mapped || (s_apb_pwrite && write_error));
-  assign s_apb_prdata = read_data | ras_read_data;
+  // registered response, one wait state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apb_ready_reg <= 1'b0;
+      apb_error_reg <= 1'b0;
+      apb_rdata_reg <= 32'd0;
+    end else begin
+      apb_ready_reg <= apb_access;
+      apb_error_reg <= apb_access && apb_error;
+      apb_rdata_reg <= (apb_access && !s_apb_pwrite) ? (read_data | ras_read_data) : 32'd0;
+    end
+  end
+
+  assign s_apb_pready = apb_ready_reg;
+  assign s_apb_pslverr = apb_error_reg;
+  assign s_apb_prdata = apb_rdata_reg;
 
   // T_RCD to T_RANK are consecutive words of one 64-byte block
   assign t8_index = s_apb_paddr[5:2];
