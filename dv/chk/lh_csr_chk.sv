@@ -68,6 +68,7 @@ module lh_csr_chk (
   logic         past_ok;
   logic         apb_setup;
   logic         apb_read_access;
+  logic         apb_access_cycle;
   logic         apb_request_stable;
   logic         read_known;
   logic [ 12:0] apb_command_prev;
@@ -105,6 +106,7 @@ module lh_csr_chk (
 
   assign apb_setup = s_apb_psel && !s_apb_penable;
   assign apb_read_access = apb_access && !s_apb_pwrite;
+  assign apb_access_cycle = apb_access && !s_apb_pready;
   assign apb_request_stable = apb_command_prev == {s_apb_paddr, s_apb_pwrite}
       && (!s_apb_pwrite || apb_write_prev == {s_apb_pwdata, s_apb_pstrb});
   assign read_known = !$isunknown({s_apb_prdata, s_apb_pslverr});
@@ -172,30 +174,41 @@ module lh_csr_chk (
   assert property (@(posedge clk) disable iff (!checking) apb_setup |=> apb_access);
   a_access_stable :
   assert property (@(posedge clk) disable iff (!checking) apb_setup |=> apb_request_stable);
+  a_wait_stable :
+  assert property (@(posedge clk) disable iff (!checking)
+                   apb_access_cycle |=> apb_access && apb_request_stable);
   a_access_ends :
-  assert property (@(posedge clk) disable iff (!checking) apb_access |=> !s_apb_penable);
+  assert property (@(posedge clk) disable iff (!checking) apb_access && s_apb_pready |=> !s_apb_penable);
   a_select_known :
   assert property (@(posedge clk) disable iff (!checking) !$isunknown({s_apb_psel, s_apb_penable}));
 
-  // slave responses
-  a_no_wait :
-  assert property (@(posedge clk) disable iff (!checking) s_apb_pready);
-  a_error_in_access :
-  assert property (@(posedge clk) disable iff (!checking) s_apb_pslverr |-> apb_access);
+  // slave responses, one wait state
+  a_one_wait :
+  assert property (@(posedge clk) disable iff (!checking) apb_access_cycle |=> s_apb_pready);
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!checking) s_apb_pready |-> apb_access);
+  a_ready_after_wait :
+  assert property (@(posedge clk) disable iff (!past_ok) s_apb_pready |-> $past(apb_access_cycle));
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!checking) s_apb_pslverr |-> s_apb_pready);
+  a_data_with_ready :
+  assert property (@(posedge clk) disable iff (!checking)
+                   s_apb_prdata != 32'd0 |-> apb_read_access && s_apb_pready);
   a_unmapped_error :
-  assert property (@(posedge clk) disable iff (!checking) apb_access && !reg_mapped |-> s_apb_pslverr);
+  assert property (@(posedge clk) disable iff (!checking)
+                   apb_access_cycle && !reg_mapped |=> s_apb_pslverr);
   a_read_mapped_ok :
   assert property (@(posedge clk) disable iff (!checking)
-                   apb_access && !s_apb_pwrite && reg_mapped |-> !s_apb_pslverr);
+                   apb_access_cycle && !s_apb_pwrite && reg_mapped |=> !s_apb_pslverr);
   a_read_known :
-  assert property (@(posedge clk) disable iff (!checking) apb_read_access |-> read_known);
+  assert property (@(posedge clk) disable iff (!checking) apb_read_access && s_apb_pready |-> read_known);
 
   // lock
   a_lock_holds :
   assert property (@(posedge clk) past_ok && $past(lock_reg) |-> lock_reg);
   a_locked_write_error :
   assert property (@(posedge clk) disable iff (!checking)
-                   apb_access && s_apb_pwrite && lock_reg && reg_lockable |-> s_apb_pslverr);
+                   apb_access_cycle && s_apb_pwrite && lock_reg && reg_lockable |=> s_apb_pslverr);
   a_locked_shadow_stable :
   assert property (@(posedge clk) past_ok && $past(lock_reg) |-> $stable(map_shadow));
 

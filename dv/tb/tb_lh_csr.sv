@@ -287,6 +287,7 @@ module tb_lh_csr;
   logic apb_err;
   int apb_requests = 0;
   int apb_answers = 0;
+  int apb_waits;
 
   task automatic apb(input logic write, input int addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
@@ -311,8 +312,15 @@ module tb_lh_csr;
     s_apb_pprot = 3'(rand_below(8));
     @(negedge clk);
     s_apb_penable = 1'b1;
+    apb_waits = 0;
     #4;
-    if (s_apb_pready !== 1'b1) fail("pready low in an access phase");
+    while (s_apb_pready !== 1'b1) begin
+      if (apb_waits > 1) fail("pready low for more than one wait state");
+      apb_waits++;
+      @(negedge clk);
+      #4;
+    end
+    if (apb_waits != 1) fail($sformatf("access took %0d wait states, expected 1", apb_waits));
     apb_rdata = s_apb_prdata;
     apb_err = s_apb_pslverr;
     @(negedge clk);

@@ -77,7 +77,7 @@
       if (!rst_n) begin
         lh_ras_reset(REDUCED);
       end else begin
-        if (s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pstrb == 4'hf)
+        if (s_apb_psel && s_apb_penable && !s_apb_pready && s_apb_pwrite && s_apb_pstrb == 4'hf)
           lh_ras_apb_write(cycle, int'(s_apb_paddr), s_apb_pwdata);
         for (int s = 0; s < SUBCH; s++) if (phy_rdata_valid[s]) ras_note_burst(s);
       end
@@ -1160,7 +1160,7 @@
       agents[0].queue_burst(first_read);
       @(negedge clk);
       s_apb_penable = 1'b1;
-      @(posedge clk);
+      do @(posedge clk); while (!s_apb_pready);
       value = s_apb_prdata;
       error = s_apb_pslverr;
       @(negedge clk);

@@ -75,8 +75,8 @@
     if (!rst_n) begin
       pm_clear_monitor();
     end else begin
-      // a counter write clears it before the events of its own cycle
-      if (s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready && pm_counter_index(int'(s_apb_paddr)) >= 0)
+      // a counter write clears it before the events of its own access cycle
+      if (s_apb_psel && s_apb_penable && s_apb_pwrite && !s_apb_pready && pm_counter_index(int'(s_apb_paddr)) >= 0)
         case (pm_counter_index(int'(s_apb_paddr)))
           0: pm_pd_entries = 0;
           1: pm_sr_entries = 0;
@@ -284,7 +284,7 @@
     agents[1].queue_burst(first_read);
     @(negedge clk);
     s_apb_penable = 1'b1;
-    @(posedge clk);
+    do @(posedge clk); while (!s_apb_pready);
     value = s_apb_prdata;
     error = s_apb_pslverr;
     @(negedge clk);

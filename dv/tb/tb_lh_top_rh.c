@@ -217,7 +217,7 @@ static unsigned timing_of(unsigned reg)
   return sb.timing[(reg - LH_REG_T_RCD) / 4];
 }
 
-/* apb write seen in its access phase */
+/* apb write seen in its access cycle */
 static void apb_write(int64_t cycle, unsigned addr, uint32_t data)
 {
   addr &= 0xFFCu;
@@ -588,7 +588,7 @@ static void meter_cycle(void)
   }
 }
 
-/* one clock cycle as seen at the ports: the apb access phase and both row slots */
+/* one clock cycle as seen at the ports: the apb access cycle and both row slots */
 void tb_rh_sb_cycle(long long cycle, int apb_write_valid, int apb_addr, int apb_data,
                     long long cmd0_0, long long cmd0_1, int port0, int port1, int demand0,
                     int demand1)

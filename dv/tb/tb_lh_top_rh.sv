@@ -238,7 +238,7 @@
       sb_armed = mode.len() > 3 && mode.substr(0, 2) == "rh_";
       tb_rh_sb_reset(int'(REDUCED), int'(sb_armed));
     end else if (sb_armed) begin
-      tb_rh_sb_cycle(cycle, int'(s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready),
+      tb_rh_sb_cycle(cycle, int'(s_apb_psel && s_apb_penable && s_apb_pwrite && !s_apb_pready),
                      int'(s_apb_paddr), int'(s_apb_pwdata), longint'(phy_cmd0[0]), longint'(phy_cmd0[1]),
                      act_port(0), act_port(1), act_demand(0), act_demand(1));
     end
