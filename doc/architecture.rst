@@ -652,6 +652,12 @@ cfg_throttle_interval          out    16
 cfg_throttle_force             out    4
 =============================  =====  =====  =======================================
 
+The decode, the lock and error rules and every write act in the access cycle,
+the first cycle of the APB access phase (``PSEL`` and ``PENABLE`` high with
+``PREADY`` low). The read data, the error and ``PREADY`` are registered at its
+end and driven in the second cycle, which is the one wait state of every
+access. No path runs from an APB input to an APB output.
+
 Counters count an event in the cycle after its pulse. The apply takes place in
 the cycle after ``quiescent`` is seen high with an apply pending, and the
 active outputs change in the cycle after that.
@@ -675,7 +681,7 @@ lh_csr_ras
 port                   dir    width         meaning
 =====================  =====  ============  =======================================
 clk, rst_n             in     1
-apb_access             in     1             PSEL and PENABLE
+apb_access             in     1             access cycle of an APB access
 apb_write              in     1             PWRITE
 apb_addr               in     12            word address
 apb_wdata              in     32
