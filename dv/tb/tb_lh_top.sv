@@ -22,6 +22,7 @@ module tb_lh_top;
   string mode;
   int errors;
   longint watchdog;
+  string waiting_for = "bring-up";
 
   tb_lh_top_axi_if axi0 ();
   tb_lh_top_axi_if axi1 ();
@@ -293,7 +294,7 @@ module tb_lh_top;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > watchdog) begin
-      $display("TEST FAILED: watchdog at cycle %0d in mode %s", cycle, mode);
+      $display("TEST FAILED: watchdog at cycle %0d in mode %s, waiting for %s", cycle, mode, waiting_for);
       report_state();
       $fatal(1, "watchdog");
     end
@@ -340,6 +341,7 @@ module tb_lh_top;
     s_apb_pstrb = 4'hf;
     @(negedge clk);
     s_apb_penable = 1'b1;
+    waiting_for = $sformatf("PREADY of the APB access to %h", addr);
     do @(posedge clk); while (!s_apb_pready);
     read_data = s_apb_prdata;
     error = s_apb_pslverr;
@@ -428,6 +430,7 @@ module tb_lh_top;
     rst_n = 1'b1;
     tb_lh_top_configure(fgr, sb_en, refi, refi2, 0);
     apb_run_queue();
+    waiting_for = "PHY init done";
     while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
     tb_lh_top_enable();
     apb_run_queue();
@@ -437,6 +440,7 @@ module tb_lh_top;
   task automatic wait_idle(longint limit);
     longint start;
     start = cycle;
+    waiting_for = $sformatf("every port idle, from cycle %0d", start);
     while (!(agents[0].idle() && agents[1].idle() && agents[2].idle() && agents[3].idle())) begin
       @(negedge clk);
       if (cycle - start > limit) begin
@@ -565,6 +569,7 @@ module tb_lh_top;
     start = cycle;
     do begin
       apb_read(`LH_REG_STATUS, status);
+      waiting_for = $sformatf("STATUS.QUIESCENT, from cycle %0d", start);
       if (cycle - start > limit) begin
         errors++;
         $display("ERROR STATUS.QUIESCENT not seen within %0d cycles", limit);
@@ -620,6 +625,7 @@ module tb_lh_top;
   task automatic wait_done(axi_burst burst, longint limit, string what);
     longint start;
     start = cycle;
+    waiting_for = $sformatf("%s, from cycle %0d", what, start);
     while (!burst.done) begin
       @(negedge clk);
       if (cycle - start > limit) begin

@@ -258,6 +258,8 @@
     longint start;
     target = boundaries_passed() + count;
     start = cycle;
+    waiting_for = $sformatf("%0d window boundaries, from cycle %0d at boundary %0d", count, start,
+                            boundaries_passed());
     while (boundaries_passed() < target) begin
       @(negedge clk);
       if (cycle - start > limit) begin
@@ -357,6 +359,7 @@
     @(negedge clk);
     agents[port].read_queue.delete();
     start = cycle;
+    waiting_for = $sformatf("port %0d to drain, from cycle %0d", port, start);
     while (!agents[port].idle()) begin
       @(negedge clk);
       if (cycle - start > limit) begin
@@ -392,6 +395,7 @@
     int value;
     int expected;
     start = cycle;
+    waiting_for = $sformatf("%0d mitigations that the tracker model predicts", tb_rh_sb_pending());
     while (tb_rh_sb_pending() != 0 && cycle - start < 20000) @(negedge clk);
     if (tb_rh_sb_pending() != 0) begin
       errors++;
@@ -845,11 +849,16 @@
     // twice L): a window of 128 refreshes of T_REFI2 gives L 16 and T 32
     task automatic run_rh_benign();
       string kinds[3] = '{"sequential", "uniform random", "zipf"};
-      watchdog = 3000000;
       rh_configure(1, 32, 16, 16384, 64);
       rh_watch = 1'b1;
-      wait_boundaries(3, 400000);
+
+      // two windows are 159,744 cycles, and the watchdog sits just past the sum of the limits
+      watchdog = cycle + 300000 + 3 * (200000 + 50000) + 50000;
+      wait_boundaries(3, 300000);
+
       for (int kind = 0; kind < 3; kind++) begin
+        $display("RH %s %s generators from cycle %0d", test_name("rh_benign"), kinds[kind], cycle);
+        $fflush();
         most_row_acts = 0;
         most_subbank_acts = 0;
         background_on = 1'b1;
@@ -873,11 +882,14 @@
             zipf_stream(3);
           join_none
         endcase
-        wait_boundaries(2, 400000);
-        stop_background(100000);
+        wait_boundaries(2, 200000);
+        stop_background(50000);
         $display("RH %s %s: most ACTs in one window %0d of a row, %0d of a sub-bank (T %0d, L %0d)",
                  test_name("rh_benign"), kinds[kind], most_row_acts, most_subbank_acts, 32, 16);
+        $display("RH %s %0d ACTs of other rows so far", test_name("rh_benign"), foreign_acts);
+        $fflush();
       end
+
       rh_report("rh_benign");
       if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0 || rh_to_heavy != 0) begin
         errors++;
