@@ -745,31 +745,31 @@
     endtask
 
     // ACTs to one sub-bank T_RC apart with ACTs to other sub-banks in every cycle between, so that
-    // the tracker pipeline holds other sub-banks whenever one comes back. Three attackers on banks of
-    // three bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle. T_RC of
-    // 3 is the shortest at which a demand ACT can follow its own RDA and auto-precharge, and a
-    // mitigation pair leaves its PRE in the row slot between, so no shorter case exists.
+    // the tracker pipeline holds other sub-banks whenever one comes back. Four attackers on banks of
+    // four bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle. The
+    // timing rules would let a bank take an ACT three cycles after the last, but the block spaces
+    // them four cycles apart at best, so T_RC is 4 and four banks fill the cycles between.
     task automatic run_rh_back_to_back();
       watchdog = 1000000;
-      short_timing(1, 1, 1, 3, 1);
+      short_timing(1, 1, 1, 4, 1);
       closed_page();
       rh_configure(2, 32, 16, 16384, 8);
       rh_watch = 1'b1;
       watch_bank = row_key(0, 0, 1, 0, 0);
-      attacked_banks = 3;
+      attacked_banks = 4;
       wait_boundaries(3, 200000);
       dram0.clear_oracle();
-      tight_gap = 3;
+      tight_gap = timing_rc;
       tight_pairs = 0;
       set_attack(0, {7000, 7003});
-      for (int port = 1; port < 3; port++) begin
+      for (int port = 1; port < 4; port++) begin
         attack_lines[port].delete();
         attack_lines[port].push_back(line_at(0, port + 1, port, 7100 + port, 0));
         attack_lines[port].push_back(line_at(0, port + 1, port, 7104 + port, 1));
       end
-      for (int port = 0; port < 3; port++) start_attack(port);
+      for (int port = 0; port < 4; port++) start_attack(port);
       wait_boundaries(2, 200000);
-      for (int port = 0; port < 3; port++) stop_attack(port, 20000);
+      for (int port = 0; port < 4; port++) stop_attack(port, 20000);
       rh_report("rh_back_to_back");
       expect_mitigations("back-to-back attack");
       foreach (act_gaps[g]) $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart",
