@@ -164,7 +164,8 @@ this RTL before the age-cap order of the picks, and the earlier ones of the
 RTL before this round's scheduler, insertion and refresh changes. In the full
 build every path inside the block meets 320 MHz, lh_sched included, and only
 the APB read path from `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata`
-fails under the block's port budget. Layout has not been run. Line and branch coverage are not run yet.
+failed under the block's port budget. lh_csr now registers its APB response,
+and the full build has not been synthesized again since. Layout has not been run. Line and branch coverage are not run yet.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -220,28 +221,40 @@ reason, and CI reports them as skipped. At the time of writing:
   row whose 128 lines are each read once, so some rows are closed before their
   column command. The cause has not been looked for.
 - `top_rh_benign` triggers mitigation at its scaled T 32 and L 16, which the
-  test counts as an error, and since the same-bank refresh fix below it no
-  longer stops at the bound check but runs past the 900-second limit of
-  `scripts/run_test.sh`, so its end has not been seen.
+  test counts as an error. Since the same-bank refresh fix below it no longer
+  stops at the bound check, and it ran past the 900-second limit of
+  `scripts/run_test.sh` with nothing in its log, because the log is
+  buffered until the end. Every wait of the mode is bounded, so the length
+  came from the sum of its limits (up to 1.9 million cycles under a watchdog
+  at 3 million) at about 1,900 cycles per second. The limits now sum to
+  1.1 million cycles, the watchdog sits there and prints what the test was
+  waiting for, and the log is flushed after each generator. The mode has not
+  been run since.
 - The mitigation bound is argued from the request order among banks, not
   proved with the real arbitration. The argument does not charge the PRE of a
   bank that passes another, and by reasoning it fails with a long `T_FAW`
   (64 at the reset values of the other timing) and 11 or more banks of one
   rank with mitigation work. That case has not been run.
-- `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
-  with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
-  sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
+- `top_rh_back_to_back` did not reach two ACTs to one sub-bank T_RC apart
+  with ACTs to other sub-banks in between at `T_RC` 3, because the block
+  spaces ACTs to one bank four cycles apart or more (14,116 pairs four apart,
+  none three apart, in 51,233 cycles), although the timing rules allow
+  three. The mode now runs `T_RC` 4 with a fourth attacker and has not been
+  run at the top level since. Consecutive-cycle ACTs to one sub-bank are
+  covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`, 3,509 pairs).
 - `top_reduced_seq_bw`: 85.0% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 
 Other known weaknesses and gaps:
 
-- The full build fails 320 MHz at the slow corner on the APB read path only:
+- The full build failed 320 MHz at the slow corner on the APB read path only:
   `s_apb_paddr` to `s_apb_pslverr` (-212.4 ps) and to `s_apb_prdata`
-  (-93.6 ps), because lh_csr decodes the address and selects the read data
+  (-93.6 ps), because lh_csr decoded the address and selected the read data
   and the error in the access cycle, and `syn/lehira.sdc` leaves that path
-  part of the cycle at each port. A registered read with one wait state would
-  remove it and has not been written. Before this round's scheduler changes
+  part of the cycle at each port. lh_csr now drives PRDATA, PSLVERR and
+  PREADY from flops, so every access takes one wait state and no path runs
+  from an APB input to an APB output. The full build has not been
+  synthesized with this change. Before this round's scheduler changes
   the full build failed by 719.9 ps in lh_sched. The figures have no wire
   load, so they do not show that the tracker update stage, the scheduler's
   picks or the W path of a port will hold after layout.
