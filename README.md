@@ -180,7 +180,7 @@ and the full build has not been synthesized again since. Layout has not been run
 | lh_bank, one copy | none set | 35,213 cells, 4,232.7 um2 (was 51,813) | `make synth-unit UNIT=lh_bank` |
 | lh_ecc, one copy | none set | 36,590 cells, worst slack +1,394.0 ps | `make synth-unit UNIT=lh_ecc` |
 | lh_rh, one copy | none set | 33,652 cells, worst slack +1,019.5 ps | `make synth-unit UNIT=lh_rh` |
-| lh_csr | none set | 16,736 cells, worst slack +535.9 ps (before the power registers) | `make synth-unit UNIT=lh_csr` |
+| lh_csr | none set | 19,368 cells, 2,632.2 um2, worst slack +764.2 ps with the registered APB response, no failing endpoint (was 16,736 cells, +535.9 ps, before the power registers) | `make synth-unit UNIT=lh_csr` |
 | lh_phy, one copy | none set | 11,849 cells, worst slack +1,347.7 ps | `make synth-unit UNIT=lh_phy` |
 | lh_ref, one copy | none set | 1,041 cells, worst slack +912.5 ps | `make synth-unit UNIT=lh_ref` |
 | lh_map, one copy | none set | 679 cells, worst slack +1,709.0 ps | `make synth-unit UNIT=lh_map` |
@@ -254,7 +254,9 @@ Other known weaknesses and gaps:
   part of the cycle at each port. lh_csr now drives PRDATA, PSLVERR and
   PREADY from flops, so every access takes one wait state and no path runs
   from an APB input to an APB output. The full build has not been
-  synthesized with this change. Before this round's scheduler changes
+  synthesized with this change. Alone under `syn/unit.sdc`, which gives each
+  port 30% of the cycle, lh_csr meets 320 MHz with +764.2 ps and no failing
+  endpoint (`make synth-unit UNIT=lh_csr`). Before this round's scheduler changes
   the full build failed by 719.9 ps in lh_sched. The figures have no wire
   load, so they do not show that the tracker update stage, the scheduler's
   picks or the W path of a port will hold after layout.
