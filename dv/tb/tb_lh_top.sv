@@ -433,8 +433,9 @@ module tb_lh_top;
     waiting_for = "PHY init done";
     while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
     tb_lh_top_enable();
-    apb_run_queue();
+    // ENABLE takes effect in the access cycle, a cycle before PREADY, so the ports open first
     foreach (agents[p]) agents[p].ports_open = 1'b1;
+    apb_run_queue();
   endtask
 
   task automatic wait_idle(longint limit);

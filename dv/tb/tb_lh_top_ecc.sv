@@ -1174,8 +1174,9 @@
       apb_run_queue();
       while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
       tb_lh_top_enable();
-      apb_run_queue();
+      // ENABLE takes effect in the access cycle, a cycle before PREADY, so the ports open first
       foreach (agents[p]) agents[p].ports_open = 1'b1;
+      apb_run_queue();
       wait_done(first_read, 10000, "read queued in the first cycle after reset");
       ras_check("after reset");
 

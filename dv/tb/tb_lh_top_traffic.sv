@@ -214,8 +214,9 @@
         while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
         repeat (10) @(negedge clk);
         tb_lh_top_enable();
-        apb_run_queue();
+        // ENABLE takes effect in the access cycle, a cycle before PREADY, so the ports open first
         foreach (agents[p]) agents[p].ports_open = 1'b1;
+        apb_run_queue();
         wait_idle(10000);
       end
       run_random(8);
