@@ -238,7 +238,7 @@
       sb_armed = mode.len() > 3 && mode.substr(0, 2) == "rh_";
       tb_rh_sb_reset(int'(REDUCED), int'(sb_armed));
     end else if (sb_armed) begin
-      tb_rh_sb_cycle(cycle, int'(s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready),
+      tb_rh_sb_cycle(cycle, int'(s_apb_psel && s_apb_penable && s_apb_pwrite && !s_apb_pready),
                      int'(s_apb_paddr), int'(s_apb_pwdata), longint'(phy_cmd0[0]), longint'(phy_cmd0[1]),
                      act_port(0), act_port(1), act_demand(0), act_demand(1));
     end
@@ -258,6 +258,8 @@
     longint start;
     target = boundaries_passed() + count;
     start = cycle;
+    waiting_for = $sformatf("%0d window boundaries, from cycle %0d at boundary %0d", count, start,
+                            boundaries_passed());
     while (boundaries_passed() < target) begin
       @(negedge clk);
       if (cycle - start > limit) begin
@@ -357,6 +359,7 @@
     @(negedge clk);
     agents[port].read_queue.delete();
     start = cycle;
+    waiting_for = $sformatf("port %0d to drain, from cycle %0d", port, start);
     while (!agents[port].idle()) begin
       @(negedge clk);
       if (cycle - start > limit) begin
@@ -392,6 +395,7 @@
     int value;
     int expected;
     start = cycle;
+    waiting_for = $sformatf("%0d mitigations that the tracker model predicts", tb_rh_sb_pending());
     while (tb_rh_sb_pending() != 0 && cycle - start < 20000) @(negedge clk);
     if (tb_rh_sb_pending() != 0) begin
       errors++;
@@ -741,31 +745,31 @@
     endtask
 
     // ACTs to one sub-bank T_RC apart with ACTs to other sub-banks in every cycle between, so that
-    // the tracker pipeline holds other sub-banks whenever one comes back. Three attackers on banks of
-    // three bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle. T_RC of
-    // 3 is the shortest at which a demand ACT can follow its own RDA and auto-precharge, and a
-    // mitigation pair leaves its PRE in the row slot between, so no shorter case exists.
+    // the tracker pipeline holds other sub-banks whenever one comes back. Four attackers on banks of
+    // four bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle. The
+    // timing rules would let a bank take an ACT three cycles after the last, but the block spaces
+    // them four cycles apart at best, so T_RC is 4 and four banks fill the cycles between.
     task automatic run_rh_back_to_back();
       watchdog = 1000000;
-      short_timing(1, 1, 1, 3, 1);
+      short_timing(1, 1, 1, 4, 1);
       closed_page();
       rh_configure(2, 32, 16, 16384, 8);
       rh_watch = 1'b1;
       watch_bank = row_key(0, 0, 1, 0, 0);
-      attacked_banks = 3;
+      attacked_banks = 4;
       wait_boundaries(3, 200000);
       dram0.clear_oracle();
-      tight_gap = 3;
+      tight_gap = timing_rc;
       tight_pairs = 0;
       set_attack(0, {7000, 7003});
-      for (int port = 1; port < 3; port++) begin
+      for (int port = 1; port < 4; port++) begin
         attack_lines[port].delete();
         attack_lines[port].push_back(line_at(0, port + 1, port, 7100 + port, 0));
         attack_lines[port].push_back(line_at(0, port + 1, port, 7104 + port, 1));
       end
-      for (int port = 0; port < 3; port++) start_attack(port);
+      for (int port = 0; port < 4; port++) start_attack(port);
       wait_boundaries(2, 200000);
-      for (int port = 0; port < 3; port++) stop_attack(port, 20000);
+      for (int port = 0; port < 4; port++) stop_attack(port, 20000);
       rh_report("rh_back_to_back");
       expect_mitigations("back-to-back attack");
       foreach (act_gaps[g]) $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart",
@@ -845,11 +849,16 @@
     // twice L): a window of 128 refreshes of T_REFI2 gives L 16 and T 32
     task automatic run_rh_benign();
       string kinds[3] = '{"sequential", "uniform random", "zipf"};
-      watchdog = 3000000;
       rh_configure(1, 32, 16, 16384, 64);
       rh_watch = 1'b1;
-      wait_boundaries(3, 400000);
+
+      // two windows are 159,744 cycles, and the watchdog sits just past the sum of the limits
+      watchdog = cycle + 300000 + 3 * (200000 + 50000) + 50000;
+      wait_boundaries(3, 300000);
+
       for (int kind = 0; kind < 3; kind++) begin
+        $display("RH %s %s generators from cycle %0d", test_name("rh_benign"), kinds[kind], cycle);
+        $fflush();
         most_row_acts = 0;
         most_subbank_acts = 0;
         background_on = 1'b1;
@@ -873,11 +882,14 @@
             zipf_stream(3);
           join_none
         endcase
-        wait_boundaries(2, 400000);
-        stop_background(100000);
+        wait_boundaries(2, 200000);
+        stop_background(50000);
         $display("RH %s %s: most ACTs in one window %0d of a row, %0d of a sub-bank (T %0d, L %0d)",
                  test_name("rh_benign"), kinds[kind], most_row_acts, most_subbank_acts, 32, 16);
+        $display("RH %s %0d ACTs of other rows so far", test_name("rh_benign"), foreign_acts);
+        $fflush();
       end
+
       rh_report("rh_benign");
       if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0 || rh_to_heavy != 0) begin
         errors++;

@@ -202,7 +202,8 @@ this RTL before the age-cap order of the picks, and the earlier ones of the
 RTL before this round's scheduler, insertion and refresh changes. In the full
 build every path inside the block meets 320 MHz, lh_sched included, and only
 the APB read path from `s_apb_paddr` to `s_apb_pslverr` and `s_apb_prdata`
-fails under the block's port budget.
+failed under the block's port budget. lh_csr now registers its APB response,
+and the full build has not been synthesized again since.
 
 `make coverage` has not yet been run over the whole suite, so no line, branch
 or cover-point figure of the block exists. The target is 90% of the lines and
@@ -221,7 +222,7 @@ of the branches, and every cover point hit.
 | lh_bank, one copy | none set | 35,213 cells, 4,232.7 um2 (was 51,813) | `make synth-unit UNIT=lh_bank` |
 | lh_ecc, one copy | none set | 36,590 cells, worst slack +1,394.0 ps | `make synth-unit UNIT=lh_ecc` |
 | lh_rh, one copy | none set | 33,652 cells, worst slack +1,019.5 ps | `make synth-unit UNIT=lh_rh` |
-| lh_csr | none set | 16,736 cells, worst slack +535.9 ps (before the power registers) | `make synth-unit UNIT=lh_csr` |
+| lh_csr | none set | 19,368 cells, 2,632.2 um2, worst slack +764.2 ps with the registered APB response, no failing endpoint (was 16,736 cells, +535.9 ps, before the power registers) | `make synth-unit UNIT=lh_csr` |
 | lh_phy, one copy | none set | 11,849 cells, worst slack +1,347.7 ps | `make synth-unit UNIT=lh_phy` |
 | lh_ref, one copy | none set | 1,041 cells, worst slack +912.5 ps | `make synth-unit UNIT=lh_ref` |
 | lh_map, one copy | none set | 679 cells, worst slack +1,709.0 ps | `make synth-unit UNIT=lh_map` |
@@ -303,9 +304,15 @@ reason, and CI reports them as skipped. At the time of writing:
   row whose 128 lines are each read once, so some rows are closed before their
   column command. The cause has not been looked for.
 - `top_rh_benign` triggers mitigation at its scaled T 32 and L 16, which the
-  test counts as an error, and since the same-bank refresh fix below it no
-  longer stops at the bound check but runs past the 900-second limit of
-  `scripts/run_test.sh`, so its end has not been seen.
+  test counts as an error. Since the same-bank refresh fix below it no longer
+  stops at the bound check, and it ran past the 900-second limit of
+  `scripts/run_test.sh` with nothing in its log, because the log is
+  buffered until the end. Every wait of the mode is bounded, so the length
+  came from the sum of its limits (up to 1.9 million cycles under a watchdog
+  at 3 million) at about 1,900 cycles per second. The limits now sum to
+  1.1 million cycles, the watchdog sits there and prints what the test was
+  waiting for, and the log is flushed after each generator. The mode has not
+  been run since.
 - The mitigation bound is argued from the row slot order and the request
   order among banks, not proved with the real arbitration. The former bound
   did not charge the PRE of a bank that passes another nor more than one
@@ -317,20 +324,28 @@ reason, and CI reports them as skipped. At the time of writing:
   corrected bound in `lh_mit_chk` nor its new twins of the `lh_mit` proof
   have been run in a subchannel or top-level test, and `subch_mit_faw11`
   and `subch_mit_faw16` have not been run.
-- `top_rh_back_to_back` does not reach two ACTs to one sub-bank T_RC apart
-  with ACTs to other sub-banks in between. Consecutive-cycle ACTs to one
-  sub-bank are covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`).
+- `top_rh_back_to_back` did not reach two ACTs to one sub-bank T_RC apart
+  with ACTs to other sub-banks in between at `T_RC` 3, because the block
+  spaces ACTs to one bank four cycles apart or more (14,116 pairs four apart,
+  none three apart, in 51,233 cycles), although the timing rules allow
+  three. The mode now runs `T_RC` 4 with a fourth attacker and has not been
+  run at the top level since. Consecutive-cycle ACTs to one sub-bank are
+  covered by the `lh_rh` unit bench (`make test-lh_rh_b2b`, 3,509 pairs).
 - `top_reduced_seq_bw`: 85.0% of the reduced build's own peak, below the 90%
   the test applies (the full build passes).
 
 Other known weaknesses and gaps:
 
-- The full build fails 320 MHz at the slow corner on the APB read path only:
+- The full build failed 320 MHz at the slow corner on the APB read path only:
   `s_apb_paddr` to `s_apb_pslverr` (-212.4 ps) and to `s_apb_prdata`
-  (-93.6 ps), because lh_csr decodes the address and selects the read data
+  (-93.6 ps), because lh_csr decoded the address and selected the read data
   and the error in the access cycle, and `syn/lehira.sdc` leaves that path
-  part of the cycle at each port. A registered read with one wait state would
-  remove it and has not been written. Before this round's scheduler changes
+  part of the cycle at each port. lh_csr now drives PRDATA, PSLVERR and
+  PREADY from flops, so every access takes one wait state and no path runs
+  from an APB input to an APB output. The full build has not been
+  synthesized with this change. Alone under `syn/unit.sdc`, which gives each
+  port 30% of the cycle, lh_csr meets 320 MHz with +764.2 ps and no failing
+  endpoint (`make synth-unit UNIT=lh_csr`). Before this round's scheduler changes
   the full build failed by 719.9 ps in lh_sched. The figures have no wire
   load, so they do not show that the tracker update stage, the scheduler's
   picks or the W path of a port will hold after layout.
