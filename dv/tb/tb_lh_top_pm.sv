@@ -150,13 +150,14 @@
     apb_set(PM_REG_CTRL, enables);
   endtask
 
-  // one register against the monitor in the cycle of the read's access phase
+  // one register against the monitor in the first cycle of the read's access phase, one
+  // cycle before its PREADY
   task automatic pm_check_register(int addr, string what);
     int value;
     longint expected;
     longint at;
     apb_read(addr, value);
-    at = pm_edges;
+    at = pm_edges - 1;
     if (addr == PM_REG_STATUS) expected = pm_status_history[at%PM_HISTORY];
     else expected = pm_history[(at-1)%PM_HISTORY][pm_counter_index(addr)];
     if (longint'(unsigned'(value)) != expected) begin
