@@ -14,7 +14,8 @@ case $(basename "$bin") in
     ;;
 esac
 
-timeout 900 "$bin" "$@" "${cov[@]}" > "$out" 2>&1
+# RUN_LIMIT (seconds) raises the limit for the long tracker runs of dv/mk/top.mk
+timeout ${RUN_LIMIT:-900} "$bin" "$@" "${cov[@]}" > "$out" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$out" && ! grep -q "^TEST FAILED" "$out"; then
   echo PASS > ${BUILD:-build}/results/$name

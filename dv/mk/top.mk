@@ -32,7 +32,7 @@ TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(2)/V$(3)
 	@mkdir -p $(BUILD)/$(1)
-	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/$(2)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
+	@BUILD=$(BUILD) RUN_LIMIT=$(or $(RUN_LIMIT_$(1)),900) scripts/run_test.sh $(1) $(BUILD)/$(2)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
 endef
 
 # ordering case c (scrub write-back against a port write) is the chipkill mode ecc_scrub_race
@@ -70,6 +70,8 @@ $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 $(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))
 
 # benign ACTs recorded at the PHY, full build only
+# 640,000 cycles each, about 15 minutes with coverage on a loaded machine
+$(foreach k,seq random zipf,$(eval RUN_LIMIT_top_rh_benign_acts_$(k) := 1800))
 $(foreach k,seq random zipf,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),top_smoke,tb_lh_top,\
 	+mode=rh_benign_acts_$(k) +acts_file=$(BUILD)/top_rh_benign_acts_$(k)/acts.txt)))
 
