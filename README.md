@@ -136,7 +136,12 @@ line it cannot read, and on an unrouted net, a router DRC violation or a
 negative slack. Setup and hold slack are taken at the slow (WC) and fast (BC)
 corners with the parasitics extracted from the routed layout. `syn/unit.sdc`
 gives every input and output a separate maximum and minimum delay, so hold is
-timed at every port at both corners.
+timed at every port at both corners. The port delays are taken from the clock
+at the clock pin of the unit's first edge-triggered register instead of the
+clock port, because the neighbouring unit launches and captures on the same
+balanced tree. Taken from the port, every input that goes straight into a flop
+missed hold by the insertion delay once the clock was propagated (160 to 300
+ps at the slow corner in lh_phy).
 
 `make gate` runs the gate-level tests outside CI (needs `FLOW_HOME`, Icarus
 Verilog and Verilator). `make gate-reset` simulates the netlist of
@@ -247,7 +252,7 @@ Gate-level tests:
 | test | netlist | simulator | result | make target |
 |---|---|---|---|---|
 | lh_map unit testbench (`lh_map_full`) | routed lh_map | Verilator 5.052, ASAP7 cell models | passes | `make gate-lh_map` |
-| reset from X, every control output known for 256 cycles | reduced build | Icarus Verilog 13.0 | not run, the reduced netlist was not ready | `make gate-reset` |
+| reset from X, every control output known for 256 cycles | reduced build, 560,474 cells | Icarus Verilog 13.0 | passes, no unknown control output in 256 cycles, 215 s with the compile | `make gate-reset` |
 | lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052 | not run, no layout | `make gate-lh_csr` |
 
 The same reset testbench passes on the reduced-build RTL in Icarus (no
@@ -419,8 +424,7 @@ Other known weaknesses and gaps:
   chipkill tests.
 - Layout covers lh_map only, and the sign-off of the block by layout is not
   met: six units that fit `make pnr` have not been laid out, and lh_axi,
-  lh_mit and lh_sched are past its size. The gate-level reset test of the
-  reduced build has not been run, and no top-level test has been run on a
+  lh_mit and lh_sched are past its size. No top-level test has been run on a
   netlist.
 - No full `make test` with the coverage flags has finished yet, so `make
   coverage` has given no figure for the block, and its misses are not yet in
