@@ -241,9 +241,14 @@ ps.
 | unit | cells | area (um2) | routed nets | unrouted | DRC | setup WC | hold WC | setup BC | hold BC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | lh_map | 874 | 113.4 | 1,022 | 0 | 0 | +1,799.6 | +8.7 | +1,989.2 | +28.7 | `make pnr UNIT=lh_map` |
+| lh_ref | 1,357 | 169.9 | 1,410 | 0 | 0 | +943.2 | +4.0 | +1,082.8 | +26.5 | `make pnr UNIT=lh_ref` |
 
-lh_ref, lh_phy and lh_csr were queued behind other heavy jobs and have not
-been laid out. lh_rh, lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or
+lh_map and lh_ref were laid out with the port delays taken from the clock
+port and have not been rerun with the reference register. lh_phy passes clock
+tree synthesis with the reference register (78 hold endpoints repaired with 73
+buffers, where the delays from the port left 3,181 endpoints and stopped at
+the resizer's buffer limit), and its routing had not finished at the time of
+writing. lh_csr has not been laid out with the reference register. lh_rh, lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or
 more each) have not been run. lh_axi (58,382 cells), lh_mit and lh_sched are
 past the 40,000 cells that `make pnr` takes and are not laid out.
 
@@ -422,8 +427,8 @@ Other known weaknesses and gaps:
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
-- Layout covers lh_map only, and the sign-off of the block by layout is not
-  met: six units that fit `make pnr` have not been laid out, and lh_axi,
+- Layout covers lh_map and lh_ref only, and the sign-off of the block by layout is not
+  met: five units that fit `make pnr` have not been laid out, and lh_axi,
   lh_mit and lh_sched are past its size. No top-level test has been run on a
   netlist.
 - No full `make test` with the coverage flags has finished yet, so `make
