@@ -242,16 +242,17 @@ ps.
 |---|---|---|---|---|---|---|---|---|---|---|
 | lh_map | 874 | 113.4 | 1,022 | 0 | 0 | +1,799.6 | +8.7 | +1,989.2 | +28.7 | `make pnr UNIT=lh_map` |
 | lh_ref | 1,357 | 169.9 | 1,410 | 0 | 0 | +943.2 | +4.0 | +1,082.8 | +26.5 | `make pnr UNIT=lh_ref` |
+| lh_phy | 14,148 and 14 RAM macros | 3,537.3 | 16,634 | 0 | 0 | +1,136.8 | +32.5 | +1,676.1 | +2.4 | `make pnr UNIT=lh_phy` |
 
 lh_map and lh_ref were laid out with the port delays taken from the clock port
-and have not been rerun with the reference register. lh_phy passes clock tree
-synthesis with the reference register (78 hold endpoints repaired with 73
-buffers, where the delays from the port left 3,181 endpoints and stopped at
-the resizer's buffer limit), and its routing had not finished at the time of
-writing. lh_csr has not been laid out with the reference register. lh_rh,
-lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or more each) have not
-been run. lh_axi (58,382 cells), lh_mit and lh_sched are past the 40,000 cells
-that `make pnr` takes and are not laid out.
+and have not been rerun with the reference register. lh_phy was laid out with
+the reference register, and its clock tree step repaired 78 hold endpoints
+with 73 buffers. With the delays taken from the port, the same step found
+3,181 endpoints and stopped at the resizer's buffer limit. lh_csr has not been
+laid out with the reference register. lh_rh, lh_bank and lh_ecc (33,652 to
+36,590 cells, an hour or more each) have not been run. lh_axi (58,382 cells),
+lh_mit and lh_sched are past the 40,000 cells that `make pnr` takes and are
+not laid out.
 
 Gate-level tests:
 
@@ -428,8 +429,8 @@ Other known weaknesses and gaps:
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
-- Layout covers lh_map and lh_ref only, and the sign-off of the block by
-  layout is not met: five units that fit `make pnr` have not been laid out,
+- Layout covers lh_map, lh_ref and lh_phy only, and the sign-off of the block
+  by layout is not met: four units that fit `make pnr` have not been laid out,
   and lh_axi, lh_mit and lh_sched are past its size. No top-level test has
   been run on a netlist.
 - No full `make test` with the coverage flags has finished yet, so `make
