@@ -241,18 +241,17 @@ ps.
 | unit | cells | area (um2) | routed nets | unrouted | DRC | setup WC | hold WC | setup BC | hold BC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | lh_map | 853 | 111.9 | 1,001 | 0 | 0 | +1,719.2 | +72.2 | +1,946.5 | +34.7 | `make pnr UNIT=lh_map` |
-| lh_ref | 1,357 | 169.9 | 1,410 | 0 | 0 | +943.2 | +4.0 | +1,082.8 | +26.5 | `make pnr UNIT=lh_ref` |
+| lh_ref | 1,355 | 169.8 | 1,408 | 0 | 0 | +943.8 | +97.5 | +1,083.1 | +33.4 | `make pnr UNIT=lh_ref` |
 | lh_phy | 14,148 and 14 RAM macros | 3,537.3 | 16,634 | 0 | 0 | +1,136.8 | +32.5 | +1,676.1 | +2.4 | `make pnr UNIT=lh_phy` |
 
-lh_ref was laid out with the port delays taken from the clock port and has not
-been rerun with the reference register. With the delays taken from the port,
-lh_map met every figure (874 cells, hold +8.7 ps at WC), and the clock tree
-step of lh_phy found 3,181 hold endpoints and stopped at the resizer's buffer
-limit. With the reference register, the same step of lh_phy repaired 78
-endpoints with 73 buffers. lh_csr has not been laid out with the reference
-register. lh_rh, lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or more
-each) have not been run. lh_axi (58,382 cells), lh_mit and lh_sched are past
-the 40,000 cells that `make pnr` takes and are not laid out.
+With the delays taken from the clock port, lh_map and lh_ref met every figure
+(hold at WC +8.7 ps and +4.0 ps), and the clock tree step of lh_phy found
+3,181 hold endpoints and stopped at the resizer's buffer limit. With the
+reference register, the same step of lh_phy repaired 78 endpoints with 73
+buffers. lh_csr has not been laid out with the reference register. lh_rh,
+lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or more each) have not
+been run. lh_axi (58,382 cells), lh_mit and lh_sched are past the 40,000 cells
+that `make pnr` takes and are not laid out.
 
 Gate-level tests:
 
