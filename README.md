@@ -136,7 +136,12 @@ line it cannot read, and on an unrouted net, a router DRC violation or a
 negative slack. Setup and hold slack are taken at the slow (WC) and fast (BC)
 corners with the parasitics extracted from the routed layout. `syn/unit.sdc`
 gives every input and output a separate maximum and minimum delay, so hold is
-timed at every port at both corners.
+timed at every port at both corners. The port delays are taken from the clock
+at the clock pin of the unit's first edge-triggered register instead of the
+clock port, because the neighbouring unit launches and captures on the same
+balanced tree. Taken from the port, every input that goes straight into a flop
+missed hold by the insertion delay once the clock was propagated (160 to 300
+ps at the slow corner in lh_phy).
 
 `make gate` runs the gate-level tests outside CI (needs `FLOW_HOME`, Icarus
 Verilog and Verilator). `make gate-reset` simulates the netlist of
@@ -235,19 +240,25 @@ ps.
 
 | unit | cells | area (um2) | routed nets | unrouted | DRC | setup WC | hold WC | setup BC | hold BC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| lh_map | 874 | 113.4 | 1,022 | 0 | 0 | +1,799.6 | +8.7 | +1,989.2 | +28.7 | `make pnr UNIT=lh_map` |
+| lh_map | 853 | 111.9 | 1,001 | 0 | 0 | +1,719.2 | +72.2 | +1,946.5 | +34.7 | `make pnr UNIT=lh_map` |
+| lh_ref | 1,355 | 169.8 | 1,408 | 0 | 0 | +943.8 | +97.5 | +1,083.1 | +33.4 | `make pnr UNIT=lh_ref` |
+| lh_phy | 14,148 and 14 RAM macros | 3,537.3 | 16,634 | 0 | 0 | +1,136.8 | +32.5 | +1,676.1 | +2.4 | `make pnr UNIT=lh_phy` |
 
-lh_ref, lh_phy and lh_csr were queued behind other heavy jobs and have not
-been laid out. lh_rh, lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or
-more each) have not been run. lh_axi (58,382 cells), lh_mit and lh_sched are
-past the 40,000 cells that `make pnr` takes and are not laid out.
+With the delays taken from the clock port, lh_map and lh_ref met every figure
+(hold at WC +8.7 ps and +4.0 ps), and the clock tree step of lh_phy found
+3,181 hold endpoints and stopped at the resizer's buffer limit. With the
+reference register, the same step of lh_phy repaired 78 endpoints with 73
+buffers. lh_csr has not been laid out with the reference register. lh_rh,
+lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or more each) have not
+been run. lh_axi (58,382 cells), lh_mit and lh_sched are past the 40,000 cells
+that `make pnr` takes and are not laid out.
 
 Gate-level tests:
 
 | test | netlist | simulator | result | make target |
 |---|---|---|---|---|
 | lh_map unit testbench (`lh_map_full`) | routed lh_map | Verilator 5.052, ASAP7 cell models | passes | `make gate-lh_map` |
-| reset from X, every control output known for 256 cycles | reduced build | Icarus Verilog 13.0 | not run, the reduced netlist was not ready | `make gate-reset` |
+| reset from X, every control output known for 256 cycles | reduced build, 560,474 cells | Icarus Verilog 13.0 | passes, no unknown control output in 256 cycles, 215 s with the compile | `make gate-reset` |
 | lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052 | not run, no layout | `make gate-lh_csr` |
 
 The same reset testbench passes on the reduced-build RTL in Icarus (no
@@ -417,11 +428,10 @@ Other known weaknesses and gaps:
 - The register checker compares `irq` only with IRQ_STATUS bits 0 to 11, which
   it can see inside `lh_csr`. Bits 12 to 15 are checked at the ports by the
   chipkill tests.
-- Layout covers lh_map only, and the sign-off of the block by layout is not
-  met: six units that fit `make pnr` have not been laid out, and lh_axi,
-  lh_mit and lh_sched are past its size. The gate-level reset test of the
-  reduced build has not been run, and no top-level test has been run on a
-  netlist.
+- Layout covers lh_map, lh_ref and lh_phy only, and the sign-off of the block
+  by layout is not met: four units that fit `make pnr` have not been laid out,
+  and lh_axi, lh_mit and lh_sched are past its size. No top-level test has
+  been run on a netlist.
 - No full `make test` with the coverage flags has finished yet, so `make
   coverage` has given no figure for the block, and its misses are not yet in
   `dv/known_issues.txt`. Until they are, the coverage stage of CI fails on
