@@ -150,7 +150,7 @@ specification. A test marked failing is in the known-issues list.
        from the request order, charges one ``T_FAW`` per four of them, and
        charges a PRE for every bank that passes. The arbitration is
        unchanged.
-     - ``subch_mit_faw11``, ``subch_mit_faw16`` (not yet run)
+     - ``subch_mit_faw11``, ``subch_mit_faw16``
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The
