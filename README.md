@@ -179,7 +179,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | the same with 16-line sequential bursts on the benign port | 80% | 51.1% with metering off, 23.9% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | 9,942 ACTs of other rows under the sequential generators (not met) | `make test-top_rh_benign` |
-| the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | ACTS_FIGURE | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
+| the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 98.80% and 98.79%, tracker 100%, ECC 100% in the two subchannels; 0 | `make test-top_pm_idle` |
 | the same at the reset idle times and power timers (PM_PD_IDLE 256, PM_SR_IDLE 16,384) with power-down and self-refresh enabled, from the `PM_OFF_` counters | 95% each | full build: scheduler 97.8%, queue, tracker and ECC 100%; reduced build: the same | `make test-top_pm_idle_regs`, `make test-top_reduced_pm_idle_regs` |
 | patrol scrub pass at ROW_BITS 12, reduced build, interval 4 | every line once, at least N times the interval | 4,194,304 lines in 16,777,280 cycles, one pass event | `make test-lh_scrub` |
@@ -196,14 +196,14 @@ traffic (`make test-top_reduced_rand_bw`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| tests | every test passes or is listed | TESTS_FIGURE | `make test` |
+| tests | every test passes or is listed | 161 pass, 0 fail, 4 listed in `dv/known_issues.txt` fail (165 tests) | `make test` |
 | line coverage of the shipped RTL, both builds, whole suite | 90% | 98.8% (2,785 of 2,819 points) | `make coverage` |
 | branch coverage, the same | 90% | 98.5% (1,164 of 1,182) | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
 | formal tasks of `make formal` | every task decided and passing | 10 of 10 pass, about 2 minutes | `make formal` |
 | scheduler starvation, bounded search at two-entry queues, depth 30 | passes | fails at step 18 (a wait of 17 against the harness bound of 16) | `make formal-sched` (in `make formal-full`) |
-| mutant rows in CI | every row killed | MUTANTS_FIGURE | `make mutants` |
-| `.ci/run` on a clean checkout, 8 cores | about 30 minutes | CI_FIGURE | `.ci/run` |
+| mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
+| `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
 
 Coverage counts Verilator's line points of every module in `rtl/lh_top.f`,
 and as branches the `?:` and if/else arms together with every arm of an
@@ -312,7 +312,7 @@ with its reason. This release misses these targets:
   stays LIGHT, but the sequential and Zipf generators of the C model
   (`lh_rh_benign`) trigger. The model's sequential stream opens a row up to
   1,303 times per window, which the block's own page policy does not do under
-  the generators of `top_rh_benign_acts_*` (at most 280). `top_rh_benign`,
+  the generators of `top_rh_benign_acts_*` (at most 151). `top_rh_benign`,
   which scales T and L by the same rule to its short window, saw 9,942 ACTs of
   other rows under its sequential generators and then reached the 900-second
   limit in its uniform random phase, so its last two phases are not seen.
@@ -375,6 +375,12 @@ Other weaknesses:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
+- `.ci/run` took 47 minutes on the 8-core machine, over the half hour aimed
+  at. The test stage ends with `top_rh_benign`, a known issue that runs into
+  the 900-second limit, and the three runs of `top_rh_benign_acts_*`, which
+  simulate 640,000 cycles each with coverage on. The run above shared the
+  machine with synthesis and layout, and its mutant stage stopped when the
+  build disk filled up, so that stage was run again alone on the same tree.
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
