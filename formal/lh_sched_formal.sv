@@ -49,8 +49,46 @@ module lh_sched_formal (
   localparam [1:0] MIT_MAX = 2'd1;
   localparam [3:0] MIT_LONG = 4'd8;
 
-  // bound under test, set by the task
-  localparam [7:0] BOUND = `LH_SCHED_FORMAL_BOUND;
+  // model timing in the terms of the specification's starvation bound
+  localparam T_RCD = T_READY;
+  localparam T_RAS = T_READY;
+  localparam T_RP = T_READY;
+  localparam T_RC = T_RAS + T_RP;
+  localparam T_WR = T_READY;
+  localparam T_RTP = T_READY;
+  localparam T_RTW = T_READY;
+  localparam T_WTR_L = T_READY;
+  localparam T_RANK = T_READY;
+  localparam T_CCD_L = T_READY;
+  localparam T_RFC1 = T_REF;
+  localparam T_RFCSB = T_REF;
+
+  // the model has no activate window and no power states
+  localparam T_FAW = 0;
+  localparam T_CSL = 0;
+  localparam T_CPDED = 0;
+  localparam T_XS = 0;
+  localparam T_XS_DLL = 0;
+  localparam T_XP = 0;
+
+  // at most one refresh per rank is within POSTPONE + 2 for any interval, so the interval is
+  // taken at the largest T_REFI
+  localparam POSTPONE = 0;
+  localparam T_REFI = 65535;
+  localparam ENTRIES = `LH_RQ_DEPTH + `LH_WQ_DEPTH;
+  localparam HOLD_SLOTS = 4;
+
+  // starvation bound of a read
+  localparam S = 5 * T_RC + T_RCD + T_WR + T_RTP + T_RTW + T_WTR_L + T_RANK + T_FAW + T_CCD_L +
+      2 * RANK_RUN + 34;
+  localparam Q = AGE_CAP + ENTRIES * S;
+  localparam A = (HOLD_SLOTS + 1) * (INS_AGE_CAP + Q);
+  localparam X = T_CSL + T_CPDED + T_XS + T_XS_DLL + T_XP;
+  localparam R_SB = 4 * (T_RFCSB + T_RP + T_RAS);
+  localparam R_AB = T_RFC1 + T_RP + T_RAS;
+  localparam I = T_REFI;
+  localparam W_SB = ((A + Q + X + 2 * (POSTPONE + 2) * R_SB) * I + I - 2 * R_SB - 1) / (I - 2 * R_SB);
+  localparam W_AB = ((A + Q + X + 2 * (POSTPONE + 2) * R_AB) * I + I - 2 * R_AB - 1) / (I - 2 * R_AB);
 
   reg rst_n = 1'b0;
 
@@ -58,15 +96,20 @@ module lh_sched_formal (
     rst_n <= 1'b1;
   end
 
-  // page policy taken in reset and held
+  // page policy and refresh kind taken in reset and held
   reg [1:0] page_policy;
+  reg ref_sb_policy;
 
   always @(posedge clk) begin
-    if (!rst_n) page_policy <= page_in;
+    if (!rst_n) begin
+      page_policy <= page_in;
+      ref_sb_policy <= ref_sb_in[0];
+    end
   end
 
   always @* begin
     assume (page_policy != 2'd3);
+    if (rst_n) assume (ref_sb_in == {2{ref_sb_policy}});
   end
 
   // two banks, bank 0 of each rank, two rows and two columns each
@@ -433,7 +476,7 @@ module lh_sched_formal (
   reg watch_taken;
   reg watch_done;
   reg [1:0] watch_port;
-  reg [7:0] watch_wait;
+  reg [11:0] watch_wait;
 
   wire [PORTS-1:0] watch_head;
   generate
@@ -463,7 +506,7 @@ module lh_sched_formal (
       watch_taken <= 1'b0;
       watch_done <= 1'b0;
       watch_port <= 2'd0;
-      watch_wait <= 8'd0;
+      watch_wait <= 12'd0;
     end else begin
       if (!watch_seen && |watch_head) begin
         watch_seen <= 1'b1;
@@ -475,19 +518,43 @@ module lh_sched_formal (
       if (watch_seen && watch_cas) begin
         watch_done <= 1'b1;
       end
-      if ((watch_seen || |watch_head) && !watch_done && !(watch_seen && watch_cas) && watch_wait != 8'hFF) begin
-        watch_wait <= watch_wait + 8'd1;
+      if ((watch_seen || |watch_head) && !watch_done && !(watch_seen && watch_cas) && watch_wait != 12'hFFF) begin
+        watch_wait <= watch_wait + 12'd1;
       end
     end
   end
 
-  // starvation bound: the read's RD leaves the issue register within BOUND cycles of its
-  // first cycle at the head
-  always @* begin
-    if (rst_n && watch_seen && !watch_done) begin
-      assert (watch_wait <= BOUND);
+  // grants to the other ports while the watched read is aged and eligible at its head
+  wire [PORTS-1:0] ins_request = u_sched.u_ins.rd_request;
+  wire [PORTS-1:0] ins_blocked = u_sched.u_ins.rd_blocked;
+  wire [PORTS-1:0] ins_grant = u_sched.u_ins.rd_grant;
+  wire [PORTS-1:0] ins_aged = u_sched.u_ins.u_rd_arb.aged_reg;
+  wire watch_eligible = ins_aged[watch_port] && ins_request[watch_port] && !ins_blocked[watch_port];
+  reg [2:0] watch_passed;
+
+  always @(posedge clk) begin
+    if (!rst_n || !watch_seen || watch_taken) begin
+      watch_passed <= 3'd0;
+    end else if (watch_eligible && |(ins_grant & ~(1 << watch_port)) && watch_passed != 3'd7) begin
+      watch_passed <= watch_passed + 3'd1;
     end
   end
+
+`ifdef BOUND
+  // the read's RD is in the issue register within W cycles of its first cycle at the head
+  always @* begin
+    if (rst_n && watch_seen && !watch_done) begin
+      assert (watch_wait <= (ref_sb_policy ? W_SB : W_AB));
+    end
+  end
+`endif
+
+`ifdef INSERT
+  // an aged port is granted within four grants once there is room
+  always @* begin
+    if (rst_n) assert (watch_passed <= 3'd3);
+  end
+`endif
 
 `ifdef COVER
   always @* begin
