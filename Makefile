@@ -109,13 +109,13 @@ endef
 
 # tracker, mitigation and scheduler RTL at small sizes, and the tracking algorithm model
 # every group runs, and any task that did not pass fails the target
-.PHONY: formal formal-full formal-rh formal-mit formal-sched formal-model formal-model-prove formal-model-sim
+.PHONY: formal formal-full formal-rh formal-mit formal-sched formal-age formal-arb formal-model formal-model-prove formal-model-sim
 formal:
-	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-model
+	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-age formal-model
 
 # tasks over the CI budget of the formal target, or not yet passing, join this one
 formal-full: formal
-	@$(MAKE) --no-print-directory -k formal-sched
+	@$(MAKE) --no-print-directory -k formal-arb formal-sched
 
 formal-rh: $(addprefix formal-rh-,prove both cover)
 
@@ -127,10 +127,20 @@ formal-mit: $(addprefix formal-mit-,room serve served gap bound cover)
 formal-mit-%:
 	$(call sby_task,lh_mit_formal,$*)
 
-formal-sched: $(addprefix formal-sched-,bound cover)
+formal-sched: $(addprefix formal-sched-,bound insert cover)
 
 formal-sched-%:
 	$(call sby_task,lh_sched_formal,$*)
+
+formal-age: $(addprefix formal-age-,order order8)
+
+formal-age-%:
+	$(call sby_task,lh_sched_age_formal,$*)
+
+formal-arb: $(addprefix formal-arb-,grant stable)
+
+formal-arb-%:
+	$(call sby_task,lh_sched_arb_formal,$*)
 
 formal-model: formal-model-prove formal-model-sim
 
