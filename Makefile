@@ -109,9 +109,9 @@ endef
 
 # tracker, mitigation and scheduler RTL at small sizes, and the tracking algorithm model
 # every group runs, and any task that did not pass fails the target
-.PHONY: formal formal-full formal-rh formal-mit formal-sched formal-age formal-arb formal-model formal-model-prove formal-model-sim
+.PHONY: formal formal-full formal-rh formal-mit formal-sched formal-age formal-arb formal-col formal-model formal-model-prove formal-model-sim
 formal:
-	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-age formal-model
+	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-age formal-col formal-model
 
 # tasks over the CI budget of the formal target, or not yet passing, join this one
 formal-full: formal
@@ -136,6 +136,11 @@ formal-age: $(addprefix formal-age-,order order8)
 
 formal-age-%:
 	$(call sby_task,lh_sched_age_formal,$*)
+
+formal-col: $(addprefix formal-col-,turn cover)
+
+formal-col-%:
+	$(call sby_task,lh_sched_col_formal,$*)
 
 formal-arb: $(addprefix formal-arb-,grant stable)
 
