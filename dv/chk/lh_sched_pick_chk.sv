@@ -25,6 +25,10 @@ module lh_sched_pick_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !aged_passed())
   else $error("lh_sched_pick_chk: an aged entry passed by a younger one");
 
+  a_aged_first :
+  assert property (@(posedge clk) disable iff (!rst_n) |(candidate & aged) |-> |(winner & aged))
+  else $error("lh_sched_pick_chk: an entry below the age cap picked ahead of an aged one");
+
   a_one_winner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(winner))
   else $error("lh_sched_pick_chk: more than one winner");

@@ -2,6 +2,8 @@
 
 module lh_sched_starve_chk (
     input logic                          clk,
+    input logic                          queue_clk,
+    input logic                          sched_clk,
     input logic                          rst_n,
     input logic                          run,
     input logic                          rd_block,
@@ -45,7 +47,17 @@ module lh_sched_starve_chk (
     input logic                          wr_take,
     input logic                          wr_take_scrub,
     input logic [1:0]                    wr_take_port,
-    input logic [`LH_WTAG_W-1:0]         wr_take_tag
+    input logic [`LH_WTAG_W-1:0]         wr_take_tag,
+    input logic [`LH_PORTS-1:0]          rd_ins_request,
+    input logic [`LH_PORTS-1:0]          rd_ins_blocked,
+    input logic [`LH_PORTS-1:0]          rd_ins_aged,
+    input logic [`LH_PORTS-1:0]          rd_ins_grant,
+    input logic [`LH_PORTS-1:0]          wr_ins_request,
+    input logic [`LH_PORTS-1:0]          wr_ins_blocked,
+    input logic [`LH_PORTS-1:0]          wr_ins_aged,
+    input logic [`LH_PORTS-1:0]          wr_ins_grant,
+    input logic                          rd_found,
+    input logic                          rd_found_aged
 );
 
   localparam int Ports = `LH_PORTS;
@@ -159,6 +171,56 @@ module lh_sched_starve_chk (
   else $error("lh_sched_starve_chk: write of port %0d tag %0d waited %0d cycles, bound %0d",
               wr_take_port, wr_take_tag, wr_wait, wr_bound);
 
+  // grants to other ports while a port is aged and eligible at insertion
+  logic [Ports-1:0][2:0] rd_passed;
+  logic [Ports-1:0][2:0] wr_passed;
+  logic [Ports-1:0] rd_passed_over;
+  logic [Ports-1:0] wr_passed_over;
+
+  always_ff @(posedge queue_clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (!rst_n || !rd_ins_request[p] || rd_ins_grant[p]) begin
+        rd_passed[p] <= '0;
+      end else if (rd_ins_aged[p] && !rd_ins_blocked[p] && (rd_ins_grant & ~(Ports'(1) << p)) != '0 &&
+                   rd_passed[p] != 3'd7) begin
+        rd_passed[p] <= rd_passed[p] + 3'd1;
+      end
+      if (!rst_n || !wr_ins_request[p] || wr_ins_grant[p]) begin
+        wr_passed[p] <= '0;
+      end else if (wr_ins_aged[p] && !wr_ins_blocked[p] && (wr_ins_grant & ~(Ports'(1) << p)) != '0 &&
+                   wr_passed[p] != 3'd7) begin
+        wr_passed[p] <= wr_passed[p] + 3'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      rd_passed_over[p] = rd_passed[p] > 3'(Ports - 1);
+      wr_passed_over[p] = wr_passed[p] > 3'(Ports - 1);
+    end
+  end
+
+  a_read_insert_turn :
+  assert property (@(posedge queue_clk) disable iff (!rst_n) rd_passed_over == '0)
+  else $error("lh_sched_starve_chk: aged read head of port mask %b passed by four grants", rd_passed_over);
+
+  a_write_insert_turn :
+  assert property (@(posedge queue_clk) disable iff (!rst_n) wr_passed_over == '0)
+  else $error("lh_sched_starve_chk: aged write head of port mask %b passed by four grants", wr_passed_over);
+
+  // cycles in which an aged read is the read pick and no read is taken
+  logic [8:0] rd_turn_wait;
+
+  always_ff @(posedge sched_clk) begin
+    if (!rst_n || !run || !rd_found || !rd_found_aged || rd_take) rd_turn_wait <= '0;
+    else if (rd_turn_wait != '1) rd_turn_wait <= rd_turn_wait + 9'd1;
+  end
+
+  a_read_turn :
+  assert property (@(posedge sched_clk) disable iff (!rst_n) rd_turn_wait <= {1'b0, cfg_rank_run} + 9'd1)
+  else $error("lh_sched_starve_chk: aged read pick not taken for %0d cycles", rd_turn_wait);
+
   final begin
     $display("lh_sched_starve_chk: %m: longest wait read %0d write %0d, bound read %0d write %0d",
              rd_worst, wr_worst, rd_bound, wr_bound);
@@ -168,6 +230,8 @@ endmodule
 
 bind lh_subch lh_sched_starve_chk u_lh_sched_starve_chk (
     .clk(clk),
+    .queue_clk(queue_clk),
+    .sched_clk(sched_clk),
     .rst_n(rst_n),
     .run(init_done),
     .rd_block(rd_block),
@@ -211,5 +275,15 @@ bind lh_subch lh_sched_starve_chk u_lh_sched_starve_chk (
     .wr_take(u_sched.wr_take),
     .wr_take_scrub(u_sched.u_wq.wr_scrub),
     .wr_take_port(u_sched.u_wq.wr_port),
-    .wr_take_tag(u_sched.u_wq.wr_tag)
+    .wr_take_tag(u_sched.u_wq.wr_tag),
+    .rd_ins_request(u_sched.u_ins.rd_request),
+    .rd_ins_blocked(u_sched.u_ins.rd_blocked),
+    .rd_ins_aged(u_sched.u_ins.u_rd_arb.aged_reg),
+    .rd_ins_grant(u_sched.u_ins.rd_grant),
+    .wr_ins_request(u_sched.u_ins.wr_voq_valid),
+    .wr_ins_blocked(u_sched.u_ins.wr_blocked),
+    .wr_ins_aged(u_sched.u_ins.u_wr_arb.aged_reg),
+    .wr_ins_grant(u_sched.u_ins.wr_grant),
+    .rd_found(u_sched.rq_cas_found),
+    .rd_found_aged(u_sched.rq_cas_aged)
 );
