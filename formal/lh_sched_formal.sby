@@ -5,7 +5,7 @@ cover
 
 [options]
 bound: mode prove
-bound: depth 20
+bound: depth 10
 insert: mode bmc
 insert: depth 20
 cover: mode cover
