@@ -54,9 +54,13 @@ specification. A test marked failing is in the known-issues list.
        bound covers VOQ head to issue.
      - ``top_qos_starve``. The bound is stated in the interface specification
        and checked for every request by ``lh_sched_starve_chk`` in the
-       subchannel and top-level tests. ``make formal-sched`` searches a
-       tighter bound of its model at two-entry queues to depth 30 and fails
-       at step 18, and the stated formula is not proved (see the verification
+       subchannel and top-level tests, but it is not proved. ``make formal``
+       proves two of its lemmas, the age order of the picks
+       (``lh_sched_age_formal``) and the turn of an aged read at the column
+       picker (``lh_sched_col_formal``). ``make formal-arb`` and ``make
+       formal-sched`` (``insert``) fail the insertion lemma: an aged head is
+       passed without limit by aged heads of a higher class, because the
+       insertion arbiter orders aged ports by class (see the verification
        document).
    * - 5
      - Reset and every tracker or map apply made all sub-banks HEAVY, so
