@@ -106,9 +106,9 @@ make lint test elab coverage formal mutants
 | `make test` | every unit, subchannel and top-level test, both builds; `make test-NAME` runs one | yes |
 | `make elab` | Yosys elaboration of both builds | yes |
 | `make coverage` | merges the coverage data that `make test` left and reports it | yes |
-| `make formal` | the SymbiYosys tasks of `lh_rh` and `lh_mit` and the Verilator check of the algorithm model | yes |
+| `make formal` | the SymbiYosys tasks of `lh_rh`, `lh_mit` and two lemmas of the scheduler's starvation bound (age order of the picks, column turn of an aged read), and the Verilator check of the algorithm model | yes |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/units.txt` | yes |
-| `make formal-full` | `make formal` and the scheduler's starvation tasks, which do not pass yet | no |
+| `make formal-full` | `make formal`, then the insertion arbiter lemma and the whole-scheduler starvation tasks, which fail on the present RTL (an aged port is passed by aged ports of a higher class) and so stay out of CI | no |
 | `make model` | the Murphi models of the ordering rules and the tracker pipeline (needs rumur) | no |
 | `make synth`, `make synth-unit UNIT=NAME` | ASAP7 synthesis and slow-corner timing of the block or one unit (needs `FLOW_HOME`) | no |
 | `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow | no |
@@ -201,7 +201,8 @@ traffic (`make test-top_reduced_rand_bw`).
 | branch coverage, the same | 90% | 98.5% (1,164 of 1,182) | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
 | formal tasks of `make formal` | every task decided and passing | 10 of 10 pass, about 2 minutes | `make formal` |
-| scheduler starvation, bounded search at two-entry queues, depth 30 | passes | fails at step 18 (a wait of 17 against the harness bound of 16) | `make formal-sched` (in `make formal-full`) |
+| scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W 1,864 cycles there) | proved | not proved: k-induction at depth 10 does not close, and the bound is false on the present RTL by the insertion case | `make formal-sched` (in `make formal-full`) |
+| insertion lemma: a port past the insertion age cap is granted within four grants | proved | fails: the arbiter at step 4 (`grant`) and 6 (`stable`), the whole scheduler at step 15 (`insert`) | `make formal-arb`, `make formal-sched` (in `make formal-full`) |
 | mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
 | `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
 
@@ -319,11 +320,19 @@ with its reason. This release misses these targets:
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
   every subchannel and top-level test (longest wait 4,222 cycles, in
-  `subch_mit_faw`, against a bound of over 180,000), but it is not proved.
-  The bounded search of `make formal-sched` uses a tighter bound of 16 cycles
-  at its small size and fails at step 18, where mitigation and a refresh at
-  its bound, which the row priority puts first, take the row slot ahead of
-  the read. The task runs in `make formal-full` only.
+  `subch_mit_faw`, against a bound of over 180,000), but it is not proved,
+  and it does not hold for a read or write head past the insertion age cap
+  while aged heads of a higher class keep arriving. `lh_sched_arb` orders
+  aged ports by class before round robin, so such a head can be passed
+  without limit, where the specification inserts it whatever its class.
+  `make formal-arb` and `make formal-sched` show the case, in the whole
+  scheduler at step 15. Ordering aged ports by round robin alone (key
+  `aged_reg[p] ? 3'b100 : {1'b0, request_class[p*2+:2]}` in
+  `rtl/lh_sched_arb.v`) removes it in a copy of the RTL, and the change is
+  not made here. `make formal` proves two other lemmas of the bound, the age
+  order of the picks and the column picker's turn for an aged read. The row
+  side of the bound is not proved. The failing tasks run in
+  `make formal-full` only.
 - Mutants: of the 44 rows, the rows of lh_sched (m022, m023, m024, m049) were
   not run on this RTL and the rows of lh_mit wait on m034, which survives and
   is not proved equivalent (its sby miter did not finish in 40 minutes), so
