@@ -127,7 +127,7 @@ formal-mit: $(addprefix formal-mit-,room serve served gap bound cover)
 formal-mit-%:
 	$(call sby_task,lh_mit_formal,$*)
 
-formal-sched: $(addprefix formal-sched-,bound insert cover)
+formal-sched: $(addprefix formal-sched-,bound insert bypass cover)
 
 formal-sched-%:
 	$(call sby_task,lh_sched_formal,$*)

@@ -540,6 +540,33 @@ module lh_sched_formal (
     end
   end
 
+  // reads of the watched read's bank taken while it is a miss past the age cap
+  wire [1:0] rq_valid = u_sched.u_rq.valid_reg;
+  wire [1:0] rq_hit = u_sched.u_rq.hit_reg;
+  wire [1:0] rq_aged = u_sched.u_rq.aged_reg;
+  wire [4:0] rq_slot0 = u_sched.u_rq.slot_reg[0];
+  wire [4:0] rq_slot1 = u_sched.u_rq.slot_reg[1];
+  wire [1:0] rq_port0 = u_sched.u_rq.port_reg[0];
+  wire [1:0] rq_port1 = u_sched.u_rq.port_reg[1];
+  wire [`LH_A_W-1:0] rq_addr0 = u_sched.u_rq.addr_reg[0];
+  wire [`LH_A_W-1:0] rq_addr1 = u_sched.u_rq.addr_reg[1];
+  wire watch_at0 = rq_valid[0] && rq_slot0 == 5'd31 && rq_port0 == watch_port;
+  wire watch_at1 = rq_valid[1] && rq_slot1 == 5'd31 && rq_port1 == watch_port;
+  wire watch_miss = (watch_at0 && rq_aged[0] && !rq_hit[0]) || (watch_at1 && rq_aged[1] && !rq_hit[1]);
+  wire watch_rank = watch_at1 ? rq_addr1[`LH_A_RANK] : rq_addr0[`LH_A_RANK];
+  wire [`LH_A_W-1:0] take_addr = u_sched.rq_cas_addr;
+  wire other_take = u_sched.rq_take && !(u_sched.rq_cas_port == watch_port && u_sched.rq_cas_slot == 5'd31) &&
+      take_addr[`LH_A_RANK] == watch_rank;
+  reg [2:0] watch_bypassed;
+
+  always @(posedge clk) begin
+    if (!rst_n || !watch_miss) begin
+      watch_bypassed <= 3'd0;
+    end else if (other_take && watch_bypassed != 3'd7) begin
+      watch_bypassed <= watch_bypassed + 3'd1;
+    end
+  end
+
 `ifdef BOUND
   // the read's RD is in the issue register within W cycles of its first cycle at the head
   always @* begin
@@ -553,6 +580,14 @@ module lh_sched_formal (
   // an aged port is granted within four grants once there is room
   always @* begin
     if (rst_n) assert (watch_passed <= 3'd3);
+  end
+`endif
+
+`ifdef BYPASS
+  // at most every other entry of the two queues is served before an aged entry, and only
+  // bank 0 of each rank is addressed, so the rank names the bank
+  always @* begin
+    if (rst_n) assert (watch_bypassed <= ENTRIES - 1);
   end
 `endif
 
