@@ -60,8 +60,9 @@ specification. A test marked failing is in the known-issues list.
        picker (``lh_sched_col_formal``). ``make formal-arb`` and ``make
        formal-sched`` (``insert``) fail the insertion lemma: an aged head is
        passed without limit by aged heads of a higher class, because the
-       insertion arbiter orders aged ports by class (see the verification
-       document).
+       insertion arbiter orders aged ports by class. ``bypass`` shows an
+       aged read miss passed by later hits of its bank while aged write
+       hits keep its row open (see the verification document).
    * - 5
      - Reset and every tracker or map apply made all sub-banks HEAVY, so
        benign traffic was sampled and mitigated.

@@ -203,6 +203,7 @@ traffic (`make test-top_reduced_rand_bw`).
 | formal tasks of `make formal` | every task decided and passing | 10 of 10 pass, about 2 minutes | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W 1,864 cycles there) | proved | not proved: k-induction at depth 10 does not close, and the bound is false on the present RTL by the insertion case | `make formal-sched` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | fails: the arbiter at step 4 (`grant`) and 6 (`stable`), the whole scheduler at step 15 (`insert`) | `make formal-arb`, `make formal-sched` (in `make formal-full`) |
+| row side: a read miss past the age cap is passed by at most every other queue entry at its bank | proved | fails at step 13 (`bypass`): aged write hits keep the row open and four later read hits are taken | `make formal-sched` (in `make formal-full`) |
 | mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
 | `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
 
@@ -329,10 +330,14 @@ with its reason. This release misses these targets:
   scheduler at step 15. Ordering aged ports by round robin alone (key
   `aged_reg[p] ? 3'b100 : {1'b0, request_class[p*2+:2]}` in
   `rtl/lh_sched_arb.v`) removes it in a copy of the RTL, and the change is
-  not made here. `make formal` proves two other lemmas of the bound, the age
-  order of the picks and the column picker's turn for an aged read. The row
-  side of the bound is not proved. The failing tasks run in
-  `make formal-full` only.
+  not made here. On the row side, `lh_sched_row` closes a bank for a miss
+  past the age cap only while the bank has no aged hit, so aged hits that
+  wait (aged writes in read mode, in the case found) keep the row open while
+  later read hits are taken ahead of the aged miss. `make formal-sched`
+  shows four such reads by step 13 at two-entry queues, and whether this can
+  go on without limit is not shown. `make formal` proves two other lemmas of
+  the bound, the age order of the picks and the column picker's turn for an
+  aged read. The failing tasks run in `make formal-full` only.
 - Mutants: of the 44 rows, the rows of lh_sched (m022, m023, m024, m049) were
   not run on this RTL and the rows of lh_mit wait on m034, which survives and
   is not proved equivalent (its sby miter did not finish in 40 minutes), so
