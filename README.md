@@ -200,7 +200,7 @@ traffic (`make test-top_reduced_rand_bw`).
 | line coverage of the shipped RTL, both builds, whole suite | 90% | 98.8% (2,785 of 2,819 points) | `make coverage` |
 | branch coverage, the same | 90% | 98.5% (1,164 of 1,182) | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 10 of 10 pass, about 2 minutes | `make formal` |
+| formal tasks of `make formal` | every task decided and passing | 14 of 14 pass, 154 s with the Verilator check, at a load average near 20 | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W 1,864 cycles there) | proved | not proved: k-induction at depth 10 does not close, and the bound is false on the present RTL by the insertion case | `make formal-sched` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | fails: the arbiter at step 4 (`grant`) and 6 (`stable`), the whole scheduler at step 15 (`insert`) | `make formal-arb`, `make formal-sched` (in `make formal-full`) |
 | row side: a read miss past the age cap is passed by at most every other queue entry at its bank | proved | fails at step 13 (`bypass`): aged write hits keep the row open and four later read hits are taken | `make formal-sched` (in `make formal-full`) |
