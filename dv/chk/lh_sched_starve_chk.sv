@@ -201,6 +201,22 @@ module lh_sched_starve_chk (
     end
   end
 
+  // most grants seen past an aged head, for the final report
+  logic [2:0] rd_passed_worst;
+  logic [2:0] wr_passed_worst;
+
+  always_ff @(posedge queue_clk) begin
+    if (!rst_n) begin
+      rd_passed_worst <= '0;
+      wr_passed_worst <= '0;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        if (rd_passed[p] > rd_passed_worst) rd_passed_worst <= rd_passed[p];
+        if (wr_passed[p] > wr_passed_worst) wr_passed_worst <= wr_passed[p];
+      end
+    end
+  end
+
   a_read_insert_turn :
   assert property (@(posedge queue_clk) disable iff (!rst_n) rd_passed_over == '0)
   else $error("lh_sched_starve_chk: aged read head of port mask %b passed by four grants", rd_passed_over);
@@ -212,9 +228,13 @@ module lh_sched_starve_chk (
   // cycles in which an aged read is the read pick and no read is taken
   logic [8:0] rd_turn_wait;
 
+  logic [8:0] rd_turn_worst;
+
   always_ff @(posedge sched_clk) begin
     if (!rst_n || !run || !rd_found || !rd_found_aged || rd_take) rd_turn_wait <= '0;
     else if (rd_turn_wait != '1) rd_turn_wait <= rd_turn_wait + 9'd1;
+    if (!rst_n) rd_turn_worst <= '0;
+    else if (rd_turn_wait > rd_turn_worst) rd_turn_worst <= rd_turn_wait;
   end
 
   a_read_turn :
@@ -224,6 +244,8 @@ module lh_sched_starve_chk (
   final begin
     $display("lh_sched_starve_chk: %m: longest wait read %0d write %0d, bound read %0d write %0d",
              rd_worst, wr_worst, rd_bound, wr_bound);
+    $display("lh_sched_starve_chk: %m: most grants past an aged head read %0d write %0d, longest aged read turn %0d",
+             rd_passed_worst, wr_passed_worst, rd_turn_worst);
   end
 
 endmodule
