@@ -108,7 +108,7 @@ make lint test elab coverage formal mutants
 | `make coverage` | merges the coverage data that `make test` left and reports it | yes |
 | `make formal` | the SymbiYosys tasks of `lh_rh`, `lh_mit` and two lemmas of the scheduler's starvation bound (age order of the picks, column turn of an aged read), and the Verilator check of the algorithm model | yes |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/units.txt` | yes |
-| `make formal-full` | `make formal`, then the insertion arbiter lemma and the whole-scheduler starvation tasks, which fail on the present RTL (an aged port is passed by aged ports of a higher class) and so stay out of CI | no |
+| `make formal-full` | `make formal`, then the insertion arbiter lemma and the whole-scheduler starvation tasks, which fail on the present RTL (see the starvation known issue) and so stay out of CI | no |
 | `make model` | the Murphi models of the ordering rules and the tracker pipeline (needs rumur) | no |
 | `make synth`, `make synth-unit UNIT=NAME` | ASAP7 synthesis and slow-corner timing of the block or one unit (needs `FLOW_HOME`) | no |
 | `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow | no |
