@@ -334,8 +334,10 @@ with its reason. This release misses these targets:
   past the age cap only while the bank has no aged hit, so aged hits that
   wait (aged writes in read mode, in the case found) keep the row open while
   later read hits are taken ahead of the aged miss. `make formal-sched`
-  shows four such reads by step 13 at two-entry queues, and whether this can
-  go on without limit is not shown. `make formal` proves two other lemmas of
+  shows four such reads by step 13 at two-entry queues, and a longer search
+  on a copy of the harness found twelve by step 33 in a pattern that repeats
+  every five cycles, so the miss waits as long as hits to the open row keep
+  coming. `make formal` proves two other lemmas of
   the bound, the age order of the picks and the column picker's turn for an
   aged read. The failing tasks run in `make formal-full` only.
 - Mutants: of the 44 rows, the rows of lh_sched (m022, m023, m024, m049) were
