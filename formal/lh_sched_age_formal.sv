@@ -16,7 +16,7 @@ module lh_sched_age_formal #(
     rst_n <= 1'b1;
   end
 
-  // entries are inserted into free slots and leave when the model says so
+  // entries are inserted into free slots and leave when they win the pick
   reg [DEPTH-1:0] valid_reg;
   wire [DEPTH*DEPTH-1:0] older;
   wire [DEPTH-1:0] winner;
@@ -84,7 +84,7 @@ module lh_sched_age_formal #(
               assert (prefer_in[j] && older[i*DEPTH+j]);
             end
 
-            // at most one winner, and one whenever there is a candidate
+            // at most one winner
             if (winner[i] && winner[j]) assert (i == j);
 
             // a new entry is younger than every other entry
