@@ -310,6 +310,18 @@ module tb_lh_axi;
   int throttle_lane;
   longint stat_throttle_switch;
 
+  // write data buffer seen from the ports, where a line holds a slot from its first W beat
+  // until two cycles after the insertion takes it
+  localparam int WdbLines = `LH_WDB_SLOTS;
+  bit wdb_watch;
+  int wdb_lines;
+  int wdb_peak;
+  longint wdb_frees[$];
+  longint stat_wdb_full;
+  longint stat_wdb_held_with_room;
+  longint wdb_first_held;
+  int wdb_first_held_lines;
+
   // throughput event times: R beats, W beats, read and write takes, map lanes 0 and 1
   localparam int Streams = 6;
   longint tp_events[Streams][$];
@@ -732,6 +744,47 @@ module tb_lh_axi;
              l.first_beat
              ));
     end
+  endtask
+
+  // the first beat of a burst may wait one cycle after its AW handshake while the splitter
+  // loads the burst, so that cycle is not counted as W held off
+  task automatic wdb_monitor();
+    bit offered;
+    bit settled;
+    bit new_line;
+    axi_burst b;
+    while (wdb_frees.size() > 0 && wdb_frees[0] <= cycle) begin
+      void'(wdb_frees.pop_front());
+      wdb_lines--;
+    end
+
+    offered  = 1'b0;
+    settled  = 1'b0;
+    new_line = 1'b0;
+    if (s_axi_wvalid && w_queue.size() > 0 && w_queue[0].accepted && w_queue[0].accept_cycle < cycle) begin
+      b = w_queue[0];
+      offered = 1'b1;
+      settled = cycle - b.accept_cycle > 1;
+      new_line = w_beat == 0 || b.beat_line[w_beat] != b.beat_line[w_beat-1];
+    end
+    if (wdb_lines >= WdbLines) stat_wdb_full++;
+    if (offered && settled && !s_axi_wready && wdb_lines < WdbLines) begin
+      if (stat_wdb_held_with_room == 0) begin
+        wdb_first_held = cycle;
+        wdb_first_held_lines = wdb_lines;
+      end
+      stat_wdb_held_with_room++;
+    end
+    if (offered && s_axi_wready && new_line) begin
+      if (wdb_lines >= WdbLines)
+        fail($sformatf(
+             "W beat of a new line taken with %0d lines in the write data buffer", wdb_lines));
+      wdb_lines++;
+      if (wdb_lines > wdb_peak) wdb_peak = wdb_lines;
+    end
+
+    for (int s = 0; s < Subs; s++)
+      if (wr_voq_valid[s] && wr_voq_ready[s]) wdb_frees.push_back(cycle + 2);
   endtask
 
   task automatic tp_note(int stream);
@@ -1338,6 +1391,7 @@ module tb_lh_axi;
           fail($sformatf(
                "WREADY high with no accepted burst waiting for data (%0d on AW)", w_queue.size()));
       end
+      if (wdb_watch && !tb_clear) wdb_monitor();
       map_step();
       if (!tb_clear) begin
         r_presented();
@@ -1716,6 +1770,58 @@ module tb_lh_axi;
     if (stat_w_stall < 1000) fail($sformatf("W was never held off (%0d stalls)", stat_w_stall));
   endtask
 
+  // write insertion held on both subchannels while the port streams W data, once with full
+  // lines and once with partial ones. WREADY must stay high until 32 lines hold data and stay
+  // low while they do, and every line is read back afterwards.
+  task automatic test_wdb_stall();
+    longint unsigned base;
+    longint unsigned first;
+    int held;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    rready_pct = 100;
+    bready_pct = 100;
+    gap_pct = 0;
+    base = (gen.region_low & ~64'd63) + 64;
+    wdb_watch = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      wr_hold = 1'b1;
+      repeat (4) @(negedge clk);
+      for (int k = 0; k < 3; k++) begin
+        first = base + 48 * round + 16 * k;
+        issue(make_burst(1'b1, k, first << 6, 16, 6, `LH_BURST_INCR, 0, round));
+      end
+      repeat (300) @(negedge clk);
+      held = wdb_lines;
+      $display("round %0d: %0d lines of W data held with write insertion held back", round, held);
+      if (held != WdbLines)
+        fail($sformatf(
+             "%0d lines of W data taken with write insertion held back, the buffer holds %0d",
+             held,
+             WdbLines
+             ));
+      wr_hold = 1'b0;
+      drain(20000);
+    end
+    wdb_watch = 1'b0;
+
+    // read back both rounds
+    for (int k = 0; k < 6; k++)
+      issue(make_burst(1'b0, 8 + k, (base + 16 * k) << 6, 16, 6, `LH_BURST_INCR, 0, 0));
+    drain(20000);
+    $display(
+        "write data buffer: at most %0d lines, %0d cycles full, W held off with room in %0d cycles",
+        wdb_peak, stat_wdb_full, stat_wdb_held_with_room);
+    if (stat_wdb_held_with_room != 0)
+      fail($sformatf(
+           "W held off in %0d cycles with room in the write data buffer, first at cycle %0d with %0d lines",
+           stat_wdb_held_with_room,
+           wdb_first_held,
+           wdb_first_held_lines
+           ));
+    if (stat_wdb_full == 0) fail("the write data buffer was never full");
+  endtask
+
   task automatic test_backpressure();
     start_qos_churn();
     fork
@@ -1950,6 +2056,11 @@ module tb_lh_axi;
     stat_enable_blocked = 0;
     stat_throttled = 0;
     stat_throttle_switch = 0;
+    wdb_watch = 1'b0;
+    wdb_lines = 0;
+    wdb_peak = 0;
+    stat_wdb_full = 0;
+    stat_wdb_held_with_room = 0;
     throttle_lane = 0;
     stat_map = '{0, 0};
     stat_seen_bytes = 0;
@@ -1988,6 +2099,7 @@ module tb_lh_axi;
       "throughput": test_throughput();
       "rob_full": test_rob_full();
       "wdb_full": test_wdb_full();
+      "wdb_stall": test_wdb_stall();
       "backpressure": test_backpressure();
       "order": test_order();
       "errors": test_errors();
