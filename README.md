@@ -126,7 +126,7 @@ nothing. It prints lines and branches of the shipped RTL per module and in
 total, and the test plan's cover points as hit or missed, and fails on a
 missing data file, an unparsed line or a miss that `dv/known_issues.txt` does
 not list. Exclusions, each with its reason, go in `dv/coverage/exclusions.txt`
-(empty at present), and the counting rules are in the verification document.
+(one at present), and the counting rules are in the verification document.
 `COVERAGE=0` builds without coverage, which the mutant runs use.
 
 `make synth` runs the OpenROAD flow's Yosys synthesis on ASAP7, times the
@@ -205,12 +205,14 @@ traffic (`make test-top_reduced_rand_bw`).
 | mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
 | `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
 
-Coverage counts Verilator's line points of every module in `rtl/lh_top.f`,
-and as branches the `?:` and if/else arms together with every arm of an
-if-else-if chain and every case item. `lh_rh_lfsr` shows none of its 15 line
-points, which is not understood yet. The subchannel modules with the fewest
-are `lh_subch` (91.5% of lines, 81.8% of branches) and `lh_phy` (89.6%,
-85.7%).
+Coverage counts Verilator's line points of every module in `rtl/lh_top.f`, and
+as branches the `?:` and if/else arms together with every arm of an if-else-if
+chain and every case item. The 15 line points of `lh_rh_lfsr` lie in the
+constant functions that build its XOR matrix, which run only during
+elaboration, so no simulation can count them. They are the one exclusion, and
+the figures in the table were measured before it. The subchannel modules with
+the fewest are `lh_subch` (91.5% of lines, 81.8% of branches) and `lh_phy`
+(89.6%, 85.7%).
 
 `make formal` proves `lh_mit` at two banks and 16 rows, under a model of the
 row picker and bank timers, by k-induction at depth 10 or 16: no trigger is
@@ -337,8 +339,12 @@ with its reason. This release misses these targets:
   lh_sched are past its size. No top-level test has been run on a netlist, because the
   top-level testbench reads internal RTL signals and binds checkers to RTL
   modules; the unit testbench of a routed unit stands in for it.
-- The cover point `cp_wdb_full` (a port's 32-line write data buffer full) is
-  not reached by any test.
+- The cover point `cp_wdb_full` (a port's 32-line write data buffer full)
+  cannot be reached. With write insertion held back, a port holds W off once
+  11 lines hold data, when its write VOQs and the lines on their way to them
+  have used up its map credit, so 21 lines of the buffer are never used
+  (`make test-lh_axi_wdb_stall`, a known issue). Every line written in that
+  test reads back correctly.
 - `top_reduced_seq_bw`: 84.7% of the reduced build's own peak, below the 90%
   that the test applies (the requirements set no reduced-build target, and the
   full build passes).
