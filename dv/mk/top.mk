@@ -46,6 +46,9 @@ TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_b
 	rh_refresh_bound rh_radius2 rh_benign rh_benign_bw rh_benign_bw_seq rh_escape rh_fail_closed rh_cfg_parity \
 	rh_word_parity rh_meter rh_telemetry
 
+# the benign random-read port beside a write attack on one bank
+TOP_RH_MODES += rh_benign_bw_write
+
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
 # chipkill, both builds

@@ -822,6 +822,7 @@ module tb_lh_top;
       "rh_benign": rh.run_rh_benign();
       "rh_benign_bw": rh.run_rh_benign_bandwidth(1'b0, 80.0);
       "rh_benign_bw_seq": rh.run_rh_benign_bandwidth(1'b1, 80.0);
+      "rh_benign_bw_write": rh.run_rh_benign_bandwidth(1'b0, 80.0, 1'b1);
       "rh_escape": rh.run_rh_escape();
       "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf":
       benign.run_rh_benign_acts(mode.substr(15, mode.len() - 1));

@@ -328,8 +328,9 @@
     apb_set(`LH_REG_PAGE, (64 << 16) | 2);
   endtask
 
-  // attacker: reads that cycle through its lines
+  // attacker: reads, or full-line writes, that cycle through its lines
   bit attack_on[4];
+  bit attack_writes[4];
   longint attack_lines[4][$];
 
   task automatic hammer(int port, int depth);
@@ -337,8 +338,10 @@
     n = 0;
     foreach (attack_lines[port][i]) note_line(attack_lines[port][i], port);
     while (attack_on[port]) begin
-      while (agents[port].read_queue.size() < depth && attack_lines[port].size() > 0) begin
-        agents[port].queue_burst(line_burst(1'b0, port + 4 * (n % 2), attack_lines[port][n % attack_lines[port].size()], 0));
+      while ((attack_writes[port] ? agents[port].write_queue.size() : agents[port].read_queue.size()) < depth &&
+             attack_lines[port].size() > 0) begin
+        agents[port].queue_burst(line_burst(attack_writes[port], port + 4 * (n % 2),
+                                            attack_lines[port][n % attack_lines[port].size()], 0));
         n++;
       end
       @(negedge clk);
@@ -358,6 +361,7 @@
     attack_on[port] = 1'b0;
     @(negedge clk);
     agents[port].read_queue.delete();
+    if (attack_writes[port]) agents[port].write_queue.delete();
     start = cycle;
     waiting_for = $sformatf("port %0d to drain, from cycle %0d", port, start);
     while (!agents[port].idle()) begin
@@ -899,8 +903,9 @@
     endtask
 
     // port 0 reads alone, then beside a many-sided attack from port 1 with metering off and under
-    // a budget. Both attacked spans are held to the target.
-    task automatic run_rh_benign_bandwidth(bit sequential, real target);
+    // a budget. Both attacked spans are held to the target. The attack reads, or with writes set
+    // writes full lines, which the per-bank read limit does not hold back.
+    task automatic run_rh_benign_bandwidth(bit sequential, real target, bit writes = 1'b0);
       string name;
       string titles[3] = '{"alone", "attacked", "metered"};
       longint window;
@@ -909,7 +914,7 @@
       int meter_interval;
       int budget;
       int throttle_interval;
-      name = sequential ? "rh_benign_bw_seq" : "rh_benign_bw";
+      name = sequential ? "rh_benign_bw_seq" : (writes ? "rh_benign_bw_write" : "rh_benign_bw");
       if (!$value$plusargs("meter_ivl=%d", meter_interval)) meter_interval = BENIGN_METER_IVL;
       if (!$value$plusargs("meter_budget=%d", budget)) budget = BENIGN_METER_BUDGET;
       if (!$value$plusargs("throttle_interval=%d", throttle_interval)) throttle_interval = BENIGN_THROTTLE_INTERVAL;
@@ -919,6 +924,7 @@
       wait_boundaries(3, 200000);
       window = 2 * rh_window * T_REFI2_RESET;
       many_sided(1, 6000, 28, 2);
+      attack_writes[1] = writes;
       for (int span = 0; span < 3; span++) begin
         longint start;
         if (span == 2) rh_metering(meter_interval, budget, throttle_interval);
@@ -936,6 +942,7 @@
         if (span > 0) stop_attack(1, 20000);
         stop_background(50000);
       end
+      attack_writes[1] = 1'b0;
       rh_metering('h10000, 0, 16);
       rh_report(name);
       wait_report(test_name(name));
