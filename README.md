@@ -177,6 +177,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.6% with metering off, 87.7% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same with 16-line sequential bursts on the benign port | 80% | 51.1% with metering off, 23.9% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
+| the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 73.5% with metering off, 74.8% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | 9,942 ACTs of other rows under the sequential generators (not met) | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -345,6 +346,13 @@ with its reason. This release misses these targets:
   have used up its map credit, so 21 lines of the buffer are never used
   (`make test-lh_axi_wdb_stall`, a known issue). Every line written in that
   test reads back correctly.
+- A write-based attack on one bank takes the benign random-read port to
+  73.5% of its unattacked bandwidth (74.8% under metering) against 80%
+  (`top_rh_benign_bw_write`). The attacking port completes only 1,374 writes
+  in the run, so it raises no mitigation and its sub-bank never reaches
+  HEAVY. The loss comes with the write traffic itself: the benign lines wait
+  87.7 cycles on average against 64.3 alone, most of the difference between
+  their return and the R handshake (44.2 against 20.3 cycles).
 - `top_reduced_seq_bw`: 84.7% of the reduced build's own peak, below the 90%
   that the test applies (the requirements set no reduced-build target, and the
   full build passes).
@@ -365,9 +373,8 @@ Other weaknesses:
   although the timing rules allow three; `top_rh_back_to_back` now runs
   `T_RC` 4, where it sees pairs exactly `T_RC` apart with other sub-banks in
   between.
-- The per-bank limit of four reads per port applies to reads only. A
-  write-based attack on one bank has not been measured, and the Murphi
-  ordering model includes neither the limit nor the hold slots.
+- The per-bank limit of four reads per port applies to reads only, and the
+  Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
   scrub read or write-back, so the scrub readies come from queue occupancy.
 - The tracker's reset configuration cannot follow the window rule in the
