@@ -47,8 +47,9 @@ TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_b
 	rh_word_parity rh_meter rh_telemetry
 
 # the benign random-read port beside a write attack on one bank
-# 860 seconds on a loaded machine, close to the default limit
+# the benign bandwidth runs took about 860 seconds on a loaded machine, close to the default limit
 TOP_RH_MODES += rh_benign_bw_write
+RUN_LIMIT_top_rh_benign_bw := 1800
 RUN_LIMIT_top_rh_benign_bw_write := 1800
 
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))

@@ -118,7 +118,8 @@ make lint test elab coverage formal mutants
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and `make test` reports them as skipped. `scripts/run_test.sh` stops a
 simulation after 900 seconds (`RUN_LIMIT`), and the three runs of
-`top_rh_benign_acts_*` and `top_rh_benign_bw_write` get 1,800.
+`top_rh_benign_acts_*`, `top_rh_benign_bw` and `top_rh_benign_bw_write` get
+1,800.
 `top_rh_benign_bw` and `top_rh_benign_bw_write` took 866 and 859 seconds on
 a loaded machine.
 
