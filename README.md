@@ -118,7 +118,10 @@ make lint test elab coverage formal mutants
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and `make test` reports them as skipped. `scripts/run_test.sh` stops a
 simulation after 900 seconds (`RUN_LIMIT`), and the three runs of
-`top_rh_benign_acts_*` get 1,800.
+`top_rh_benign_acts_*`, `top_rh_benign_bw` and `top_rh_benign_bw_write` get
+1,800.
+`top_rh_benign_bw` and `top_rh_benign_bw_write` took 866 and 859 seconds on
+a loaded machine.
 
 Every test build records line, branch and cover-point coverage, and each
 simulation writes its own data file, so `make coverage` builds and runs
@@ -126,7 +129,7 @@ nothing. It prints lines and branches of the shipped RTL per module and in
 total, and the test plan's cover points as hit or missed, and fails on a
 missing data file, an unparsed line or a miss that `dv/known_issues.txt` does
 not list. Exclusions, each with its reason, go in `dv/coverage/exclusions.txt`
-(empty at present), and the counting rules are in the verification document.
+(one at present), and the counting rules are in the verification document.
 `COVERAGE=0` builds without coverage, which the mutant runs use.
 
 `make synth` runs the OpenROAD flow's Yosys synthesis on ASAP7, times the
@@ -177,6 +180,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.6% with metering off, 87.7% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same with 16-line sequential bursts on the benign port | 80% | 51.1% with metering off, 23.9% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
+| the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 73.5% with metering off, 74.8% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | 9,942 ACTs of other rows under the sequential generators (not met) | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -207,12 +211,14 @@ traffic (`make test-top_reduced_rand_bw`).
 | mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
 | `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
 
-Coverage counts Verilator's line points of every module in `rtl/lh_top.f`,
-and as branches the `?:` and if/else arms together with every arm of an
-if-else-if chain and every case item. `lh_rh_lfsr` shows none of its 15 line
-points, which is not understood yet. The subchannel modules with the fewest
-are `lh_subch` (91.5% of lines, 81.8% of branches) and `lh_phy` (89.6%,
-85.7%).
+Coverage counts Verilator's line points of every module in `rtl/lh_top.f`, and
+as branches the `?:` and if/else arms together with every arm of an if-else-if
+chain and every case item. The 15 line points of `lh_rh_lfsr` lie in the
+constant functions that build its XOR matrix, which run only during
+elaboration, so no simulation can count them. They are the one exclusion, and
+the figures in the table were measured before it. The subchannel modules with
+the fewest are `lh_subch` (91.5% of lines, 81.8% of branches) and `lh_phy`
+(89.6%, 85.7%).
 
 `make formal` proves `lh_mit` at two banks and 16 rows, under a model of the
 row picker and bank timers, by k-induction at depth 10 or 16: no trigger is
@@ -353,8 +359,19 @@ with its reason. This release misses these targets:
   lh_sched are past its size. No top-level test has been run on a netlist, because the
   top-level testbench reads internal RTL signals and binds checkers to RTL
   modules; the unit testbench of a routed unit stands in for it.
-- The cover point `cp_wdb_full` (a port's 32-line write data buffer full) is
-  not reached by any test.
+- The cover point `cp_wdb_full` (a port's 32-line write data buffer full)
+  cannot be reached. With write insertion held back, a port holds W off once
+  11 lines hold data, when its write VOQs and the lines on their way to them
+  have used up its map credit, so 21 lines of the buffer are never used
+  (`make test-lh_axi_wdb_stall`, a known issue). Every line written in that
+  test reads back correctly.
+- A write-based attack on one bank takes the benign random-read port to
+  73.5% of its unattacked bandwidth (74.8% under metering) against 80%
+  (`top_rh_benign_bw_write`). The attacking port completes only 1,374 writes
+  in the run, so it raises no mitigation and its sub-bank never reaches
+  HEAVY. The loss comes with the write traffic itself: the benign lines wait
+  87.7 cycles on average against 64.3 alone, most of the difference between
+  their return and the R handshake (44.2 against 20.3 cycles).
 - `top_reduced_seq_bw`: 84.7% of the reduced build's own peak, below the 90%
   that the test applies (the requirements set no reduced-build target, and the
   full build passes).
@@ -375,9 +392,8 @@ Other weaknesses:
   although the timing rules allow three; `top_rh_back_to_back` now runs
   `T_RC` 4, where it sees pairs exactly `T_RC` apart with other sub-banks in
   between.
-- The per-bank limit of four reads per port applies to reads only. A
-  write-based attack on one bank has not been measured, and the Murphi
-  ordering model includes neither the limit nor the hold slots.
+- The per-bank limit of four reads per port applies to reads only, and the
+  Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
   scrub read or write-back, so the scrub readies come from queue occupancy.
 - The tracker's reset configuration cannot follow the window rule in the
