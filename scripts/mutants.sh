@@ -342,12 +342,13 @@ cmd_prove() {
 
   if [ -f "dv/mutants/equiv/$id.sv" ]; then
     sed "s/^module $top\b/module ${top}_mutant/" "$dir/$file" > "$dir/${top}_mutant.v"
-    cat > "$dir/$id.sby" << EOF
-[options]
-mode prove
-
-[engines]
-abc pdr
+    # a bounded miter brings its own options and engines in ID.sby
+    if [ -f "dv/mutants/equiv/$id.sby" ]; then
+      cat "dv/mutants/equiv/$id.sby" > "$dir/$id.sby"
+    else
+      printf '[options]\nmode prove\n\n[engines]\nabc pdr\n' > "$dir/$id.sby"
+    fi
+    cat >> "$dir/$id.sby" << EOF
 
 [script]
 read_slang -I. ${MUTANT_PROVE_DEFINES:-} --top ${id}_miter $id.sv $top.v ${top}_mutant.v

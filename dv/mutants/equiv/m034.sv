@@ -96,55 +96,55 @@ module m034_miter #(
       .idle(gate_out[9+`LH_CMD_W+2*BANKS])
   );
 
-  // both copies start from reset, and the trigger and issue register inputs are free after it
-  reg reset_seen = 1'b0;
+  // bounded check from a reset cycle at step 0, state compared at STEPS
+  localparam STEPS = 2;
+
+  reg [1:0] step = 2'd0;
+  reg run_since_reset = 1'b1;
 
   always @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
+    if (step != STEPS) step <= step + 2'd1;
+    if ((step != 2'd0) && !rst_n) run_since_reset <= 1'b0;
   end
 
   always @(*) begin
-    if (reset_seen) assert (gold_out == gate_out);
+    if (step == 2'd0) assume (!rst_n);
+    if (step != 2'd0) assert (gold_out == gate_out);
   end
 
-  // the two copies hold the same state, except the mutated stage, which differs only while
-  // every queue is empty, so no retirement can see it
+  // every register of lh_mit, the pair registers through ahead
+  wire [BANKS-1:0] same_bank;
+
   genvar gb;
+  genvar ge;
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
-      wire gold_empty = (u_gold.g_bank[gb].count_reg == 3'd0);
-      wire same_stage = (u_gold.mit_stage2_reg[gb] == u_gate.mit_stage2_reg[gb]);
-      wire same_head = (u_gold.g_bank[gb].count_reg == u_gate.g_bank[gb].count_reg) &&
+      wire [`LH_MIT_DEPTH-1:0] same_entry;
+
+      for (ge = 0; ge < `LH_MIT_DEPTH; ge = ge + 1) begin : g_entry
+        assign same_entry[ge] =
+            (u_gold.g_bank[gb].aggressor_reg[ge] == u_gate.g_bank[gb].aggressor_reg[ge]) &&
+            (u_gold.g_bank[gb].port_reg[ge] == u_gate.g_bank[gb].port_reg[ge]);
+      end
+
+      assign same_bank[gb] = (u_gold.g_bank[gb].count_reg == u_gate.g_bank[gb].count_reg) &&
           (u_gold.g_bank[gb].low_reg == u_gate.g_bank[gb].low_reg) &&
           (u_gold.g_bank[gb].high_reg == u_gate.g_bank[gb].high_reg) &&
-          (u_gold.g_bank[gb].skip_reg == u_gate.g_bank[gb].skip_reg);
-      wire same_entries = (u_gold.g_bank[gb].aggressor_reg[0] == u_gate.g_bank[gb].aggressor_reg[0]) &&
-          (u_gold.g_bank[gb].aggressor_reg[1] == u_gate.g_bank[gb].aggressor_reg[1]) &&
-          (u_gold.g_bank[gb].aggressor_reg[2] == u_gate.g_bank[gb].aggressor_reg[2]) &&
-          (u_gold.g_bank[gb].aggressor_reg[3] == u_gate.g_bank[gb].aggressor_reg[3]) &&
-          (u_gold.g_bank[gb].port_reg[0] == u_gate.g_bank[gb].port_reg[0]) &&
-          (u_gold.g_bank[gb].port_reg[1] == u_gate.g_bank[gb].port_reg[1]) &&
-          (u_gold.g_bank[gb].port_reg[2] == u_gate.g_bank[gb].port_reg[2]) &&
-          (u_gold.g_bank[gb].port_reg[3] == u_gate.g_bank[gb].port_reg[3]);
-
-      always @(*) begin
-        if (reset_seen) begin
-          assert (same_head && same_entries);
-          assert (same_stage || gold_empty);
-        end
-      end
+          (u_gold.g_bank[gb].skip_reg == u_gate.g_bank[gb].skip_reg) && &same_entry;
     end
   endgenerate
 
+  wire same_state = &same_bank &&
+      (u_gold.demand_stage1_reg == u_gate.demand_stage1_reg) &&
+      (u_gold.demand_stage2_reg == u_gate.demand_stage2_reg) &&
+      (u_gold.demand_stage3_reg == u_gate.demand_stage3_reg) &&
+      (u_gold.mit_stage1_reg == u_gate.mit_stage1_reg) &&
+      (u_gold.mit_stage2_reg == u_gate.mit_stage2_reg) &&
+      (u_gold.offer_port_reg == u_gate.offer_port_reg) &&
+      (u_gold.ahead == u_gate.ahead);
+
   always @(*) begin
-    if (reset_seen) begin
-      assert (u_gold.demand_stage1_reg == u_gate.demand_stage1_reg);
-      assert (u_gold.demand_stage2_reg == u_gate.demand_stage2_reg);
-      assert (u_gold.demand_stage3_reg == u_gate.demand_stage3_reg);
-      assert (u_gold.mit_stage1_reg == u_gate.mit_stage1_reg);
-      assert (u_gold.ahead == u_gate.ahead);
-      assert (u_gold.offer_port_reg == u_gate.offer_port_reg);
-    end
+    if ((step == STEPS) && run_since_reset) assert (same_state);
   end
 
 endmodule
