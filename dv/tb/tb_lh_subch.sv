@@ -1655,6 +1655,22 @@ module tb_lh_subch;
     drain("ref_busy_rank", 40000);
   endtask
 
+  // closed page with several writes waiting on one row, so every WRA leaves writes that must
+  // go back to an ACT, and partial writes that must open the row for their merge read
+  task automatic mode_closed_writes();
+    for (int round = 0; round < 9; round++) begin
+      for (int i = 0; i < 6; i++) begin
+        addr_t a;
+        wait_room(0, 8);
+        a = make_addr(0, round % BGS, round % 4, 20 + round, 8 * i);
+        if (i % 3 == round % 3) void'(add_write(0, a, 0, 1'b1, random_line(), random_strb()));
+        else void'(add_write(0, a, 0, 1'b0, random_line(), '1));
+      end
+      drain("closed_writes", 2000);
+      if (errors != 0) break;
+    end
+  endtask
+
   // configuration of the test configuration's register reset values
   task automatic config_defaults();
     cfg_t_rcd = 8'd5;
@@ -1789,6 +1805,10 @@ module tb_lh_subch;
         cfg_t_rank = 8'd40;
         cfg_page_idle_close = 16'd2000;
       end
+      "closed_writes": begin
+        config_refresh(1, 1, 4, 4, 65535, 65535, 0);
+        cfg_page_policy = 2'd2;
+      end
       "act_rate": begin
         config_refresh(1, 1, 4, 4, 65535, 65535, 0);
         cfg_page_policy = 2'd2;
@@ -1830,6 +1850,7 @@ module tb_lh_subch;
       "mit_faw_banks": mode_mit_faw_banks();
       "ref_busy_rank": mode_ref_busy_rank();
       "age_order": mode_age_order();
+      "closed_writes": mode_closed_writes();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
