@@ -166,18 +166,36 @@ counts, and anything else is reported ``NOTPROVED``.
 did not finish its AIG conversion in 20 minutes, because the two copies of
 ``lh_sched_row`` hold 64 banks of idle counters and predictors.
 
+A mutant that changes only a reset value can often be closed by a bounded
+miter instead. Such a row also has ``dv/mutants/equiv/ID.sby``, whose options
+and engines (``mode bmc`` and a depth) replace the default ``mode prove`` with
+``abc pdr``. The miter assumes reset in step 0 from any state of either copy,
+asserts equal outputs in every later step, and asserts in step k that every
+register of the two copies is equal unless reset was asserted again after step
+0. This proves equivalence for all time when every register of the module has
+a synchronous reset to a constant and the mutated line lies in the reset
+branch. Take any cycle after the first reset and the last reset cycle r
+before it. A cycle up to r + k is covered by the bounded check, because the
+check starts from any state. At r + k both copies hold the same state, and
+from there on they are the same design with the same inputs, so state and
+outputs stay equal until the next reset starts the argument again. The
+miter must list every register, so its register count is compared with the
+flip-flop and memory bits that Yosys ``stat`` reports for the module.
+
 =====  ====================================================  ==============================
 row    proof                                                 result
 =====  ====================================================  ==============================
 m016   eqy, full and reduced build                           equivalent
 m026   sby miter, no entry found while init done is low      equivalent, full build (17 s)
 m030   eqy, full and reduced build                           equivalent
+m034   bounded sby miter, depth 3, every register equal in   equivalent, full (208 s) and
+       step 2                                                reduced build (7 s)
 m041   sby miter, no PRE in the cycle after a reset cycle    equivalent, reduced build
                                                              (1,352 s)
 =====  ====================================================  ==============================
 
-The m026 and m041 proofs were run on the RTL of this table. m016 and m030
-were not proved again.
+The m026, m034 and m041 proofs were run on the RTL of this table. m016 and
+m030 were not proved again.
 
 CI
 --
@@ -217,88 +235,101 @@ Results
 
 The table holds 44 rows, m001 to m049, of which m002, m004, m006, m025 and
 m032 have left it, 22 in control and 22 in data logic. Two rows are waived and
-two are retired, so 40 rows are live, and one of them (m034) survives.
+three are retired, so 39 rows are live, and every live row is killed. Every
+unit is listed in ``units.txt``, so all 39 live rows run in CI.
 
-==========  ====  ====  =======  ======  ==========  ========  ===
-unit        rows  live  killed   waived  retired     survivor  CI
-==========  ====  ====  =======  ======  ==========  ========  ===
-lh_map      2     2     2                                      yes
-lh_csr      2     2     2                                      yes
-lh_csr_pm   2     2     2                                      yes
-lh_csr_ras  2     2     2                                      yes
-lh_ecc      4     4     4                                      yes
-lh_axi      5     5     5                                      yes
-lh_ref      2     2     2                                      yes
-lh_phy      2     2     2                                      yes
-lh_bank     4     3     3        m016                          yes
-lh_rh       5     4     4        m030                          yes
-lh_pm       2     2     2                                      yes
-lh_scrub    2     2     2                                      yes
-lh_sched    6     4     not run          m026, m041            no
-lh_mit      4     4     3                            m034      no
-==========  ====  ====  =======  ======  ==========  ========  ===
+==========  ====  ====  ======  ======  ================  ===
+unit        rows  live  killed  waived  retired           CI
+==========  ====  ====  ======  ======  ================  ===
+lh_map      2     2     2                                 yes
+lh_csr      2     2     2                                 yes
+lh_csr_pm   2     2     2                                 yes
+lh_csr_ras  2     2     2                                 yes
+lh_ecc      4     4     4                                 yes
+lh_axi      5     5     5                                 yes
+lh_ref      2     2     2                                 yes
+lh_phy      2     2     2                                 yes
+lh_bank     4     3     3       m016                      yes
+lh_rh       5     4     4       m030                      yes
+lh_pm       2     2     2                                 yes
+lh_scrub    2     2     2                                 yes
+lh_sched    6     4     4               m026, m041        yes
+lh_mit      4     3     3               m034              yes
+total       44    39    39      2       3
+==========  ====  ====  ======  ======  ================  ===
 
-A live row is one that is neither waived nor retired. m034 is counted as live
-because it is not proved equivalent. The rows were run on the committed RTL
-with ``scripts/mutants.sh run`` and ``one``. A kill names the test that failed
-first and what stopped it. Bound checkers are those of ``dv/chk``, compiled
-into the test. Rows marked "not rerun" were killed when they were last run and
-were not run again for this table, because their lines did not move.
+Five rows are equivalent mutants. The requirements allow two of them to be
+waived, and m016 and m030 hold those waivers. m026, m041 and m034 are retired
+with a replacement drawn on the same unit, which the requirements do not
+provide for, so they are listed here as misses of the draw rather than
+counted as waivers.
+
+A live row is one that is neither waived nor retired. Every live row was run
+on the committed RTL by the full ``make mutants`` of the CI time section. A
+kill names the test that failed first and what stopped it. Bound checkers are
+those of ``dv/chk``, compiled into the test.
 
 =====  ==========  =======  ==========  ==================================================
 id     unit        kind     result      test and cause
 =====  ==========  =======  ==========  ==================================================
-m001   lh_map      data     not rerun   ``lh_map_reduced``
-m003   lh_csr      control  not rerun   ``lh_csr``
-m005   lh_csr      control  not rerun   ``lh_csr``
-m007   lh_ecc      data     not rerun   ``lh_ecc``
-m008   lh_map      control  not rerun   ``lh_map_full``
-m009   lh_ecc      control  not rerun   ``lh_ecc``
-m010   lh_axi      data     not rerun   ``lh_axi_bursts``
-m011   lh_axi      control  not rerun   ``lh_axi_bursts``
-m012   lh_axi      control  not rerun   ``lh_axi_bursts``
-m013   lh_axi      control  not rerun   ``lh_axi_bursts``
-m014   lh_axi      data     not rerun   ``lh_axi_bursts``
-m015   lh_bank     data     not rerun   ``subch_act_rate``, cycle watchdog
+m001   lh_map      data     KILLED      ``lh_map_reduced``, valid flag of a map
+m003   lh_csr      control  KILLED      ``lh_csr``, ``a_map_changes_on_apply`` of
+                                        ``lh_csr_chk``
+m005   lh_csr      control  KILLED      ``lh_csr``, ``apply_pending`` after reset
+m007   lh_ecc      data     KILLED      ``lh_ecc``, scrub outcome against the model
+m008   lh_map      control  KILLED      ``lh_map_full``, valid flag of a map
+m009   lh_ecc      control  KILLED      ``lh_ecc``, missing ``scrub_valid``
+m010   lh_axi      data     KILLED      ``lh_axi_bursts``, R beat before its line
+                                        returned
+m011   lh_axi      control  KILLED      ``lh_axi_bursts``, wrong line on a map lane
+m012   lh_axi      control  KILLED      ``lh_axi_bursts``, ``a_rob_slot_rule`` of
+                                        ``lh_axi_ar_chk``
+m013   lh_axi      control  KILLED      ``lh_axi_bursts``, ``a_wr_data_only`` of
+                                        ``lh_axi_chk``
+m014   lh_axi      data     KILLED      ``lh_axi_bursts``, R hung in mid-burst
+m015   lh_bank     data     KILLED      ``subch_act_rate``, cycle watchdog
 m016   lh_bank     control  waived      equivalent (eqy)
-m017   lh_bank     control  not rerun   ``subch_act_rate``, activate rate below
+m017   lh_bank     control  KILLED      ``subch_act_rate``, activate rate below
                                         the ideal
-m018   lh_ref      control  not rerun   ``subch_ref_ab``, ``a_sb_bank_idle`` of
+m018   lh_ref      control  KILLED      ``subch_ref_ab``, ``a_sb_bank_idle`` of
                                         ``lh_ref_chk``
-m019   lh_ref      data     not rerun   ``subch_ref_idle``, ``a_due_pull_ok`` of
+m019   lh_ref      data     KILLED      ``subch_ref_idle``, ``a_due_pull_ok`` of
                                         ``lh_ref_chk``
-m020   lh_phy      control  not rerun   ``subch_phy_err``, ``a_init_done`` of
+m020   lh_phy      control  KILLED      ``subch_phy_err``, ``a_init_done`` of
                                         ``lh_phy_chk``
-m021   lh_phy      data     not rerun   ``subch_phy_err``, ``a_event_cause`` of
+m021   lh_phy      data     KILLED      ``subch_phy_err``, ``a_event_cause`` of
                                         ``lh_phy_chk``
-m022   lh_sched    control  not run     ``subch_random`` build did not finish
-m023   lh_sched    data     not run     ``subch_random`` build did not finish
-m024   lh_sched    data     not run     ``subch_random`` build did not finish
+m022   lh_sched    control  KILLED      ``subch_random``, merge line busy with no
+                                        owner in ``lh_sched_chk``
+m023   lh_sched    data     KILLED      ``subch_random``, merge line owned but
+                                        not busy in ``lh_sched_chk``
+m024   lh_sched    data     KILLED      ``subch_closed_writes``, partial writes
+                                        not drained in 2,000 cycles
 m026   lh_sched    control  retired     equivalent under an assumption (sby
                                         miter), replaced by m041
-m027   lh_rh       data     not rerun   ``lh_rh_random``, event outputs against
+m027   lh_rh       data     KILLED      ``lh_rh_random``, event outputs against
                                         the C model
-m028   lh_rh       data     not rerun   ``lh_rh_random``, trigger against the C
+m028   lh_rh       data     KILLED      ``lh_rh_random``, trigger against the C
                                         model
-m029   lh_rh       data     not rerun   ``lh_rh_random``, outputs in reset
+m029   lh_rh       data     KILLED      ``lh_rh_random``, outputs in reset
 m030   lh_rh       data     waived      equivalent (eqy)
 m031   lh_mit      data     KILLED      ``lh_mit_order``, offer of the wrong bank
                                         at cycle 66
 m033   lh_mit      data     KILLED      ``lh_mit_order``, ``bank_hold`` against
                                         the model at cycle 9
-m034   lh_mit      control  SURVIVED    ``lh_mit_order`` and ``lh_mit_random``
-                                        pass, equivalent by reasoning, not proved
-m035   lh_bank     control  not rerun   ``subch_ref_ab``, ``a_rest_readiness`` of
+m034   lh_mit      control  retired     equivalent (bounded sby miter, both
+                                        builds), replaced by m042
+m035   lh_bank     control  KILLED      ``subch_ref_ab``, ``a_rest_readiness`` of
                                         ``lh_bank_chk`` in the first cycle
-m036   lh_rh       control  not rerun   ``lh_rh_random``, ``a_word_expected`` of
+m036   lh_rh       control  KILLED      ``lh_rh_random``, ``a_word_expected`` of
                                         ``lh_rh_chk``
-m037   lh_pm       data     not rerun   ``lh_pm_random``, ``rank_close`` against
+m037   lh_pm       data     KILLED      ``lh_pm_random``, ``rank_close`` against
                                         the model
-m038   lh_pm       control  not rerun   ``lh_pm_random``, request, close and gate
+m038   lh_pm       control  KILLED      ``lh_pm_random``, request, close and gate
                                         enable against the model
-m039   lh_csr_pm   data     not rerun   ``lh_pm_random``, read-only flag of the
+m039   lh_csr_pm   data     KILLED      ``lh_pm_random``, read-only flag of the
                                         first register read
-m040   lh_csr_pm   control  not rerun   ``lh_pm_saturate``, counter read after
+m040   lh_csr_pm   control  KILLED      ``lh_pm_saturate``, counter read after
                                         saturation
 m041   lh_sched    data     retired     equivalent under an assumption (sby
                                         miter, reduced build), replaced by m049
@@ -316,7 +347,8 @@ m047   lh_csr_ras  control  KILLED      ``lh_csr``, ``a_first_empty_count`` of
                                         ``lh_csr_ras_chk``
 m048   lh_csr_ras  data     KILLED      ``lh_csr``, PSLVERR on reads of mapped
                                         registers
-m049   lh_sched    data     not run     ``subch_random`` build did not finish
+m049   lh_sched    data     KILLED      ``subch_closed_writes``, writes not
+                                        drained in 2,000 cycles
 =====  ==========  =======  ==========  ==================================================
 
 m016 turns ``RANKS > 1`` into ``RANKS >= 1`` in the local parameter
@@ -389,16 +421,48 @@ in ``dv/mutants/equiv/m041.sv`` assumes exactly that and proves the outputs
 equal in the reduced build. m041 had been drawn to replace m026, so it is
 retired as well and m049 replaces it.
 
-m034 resets ``mit_stage2_reg`` of ``lh_mit`` to ones. That register only
-delays the retire of a head entry while a mitigation ACT is still being
-counted, and in the first cycle after reset, the only cycle in which the
-mutant differs, no queue holds an entry. It survives every ``tb_lh_mit`` mode
-that names it and is not proved equivalent, so it cannot be retired, and the
-rows of ``lh_mit`` stay out of CI. m042 was drawn for ``lh_mit`` on live logic
-(the ``mit_valid`` reduction of the offer), and ``lh_mit`` can join CI once
-m034 is proved and retired with m042 as its replacement. m031, m033 and m042
-are killed by ``lh_mit_order``, whose rounds make banks join in a shuffled
-order and offer them with a choice of banks.
+m034 resets ``mit_stage2_reg`` of ``lh_mit`` to ones. Outside reset the
+register is loaded from ``mit_stage1_reg`` in every cycle, so the mutant
+differs only in the first cycle after a reset. There it is seen only through
+``mit_in_flight``, which holds back the retirement of a head entry, and no
+queue holds an entry in that cycle. It survived every ``tb_lh_mit`` mode that
+names it. Its first miter stated an invariant for ``abc pdr`` and had not
+closed after 40 minutes. The present miter makes the bounded argument of the
+equivalence section with k = 2. It compares every register bit of the two
+copies, 942 in the reduced and 9,314 in the full build, which matches the
+flip-flop and memory bits that Yosys ``stat`` reports for ``lh_mit``. sby
+proves it with smtbmc and bitwuzla, where yices had not finished step 2 of
+the full build after 10 minutes. To show that the check is not vacuous, it
+was also run with the state compared in step 1, where it fails, and against
+copies that reset ``count_reg`` to 1 or ``offer_port_reg`` to 3, where it
+fails at the outputs in step 1. m034 is retired with m042 as its
+replacement, as planned when m042 was drawn on the ``mit_valid`` reduction
+of the offer. m031, m033 and m042 are killed by ``lh_mit_order``, whose
+rounds make banks join in a shuffled order and offer them with a choice of
+banks.
+
+The rows of ``lh_sched`` were run again after the insertion and queue changes
+of ``lh_sched_wq``. Their lines had moved with the same text and the rows
+were moved to follow them. m022 resets the merge line busy bits to ones. m023
+treats any issued write, or a partial write that is only selected, as the
+issue of a partial write, which frees a merge line that is still owned.
+``lh_sched_chk`` catches both in ``subch_random`` within the first few
+hundred cycles. m049 inverts
+the bank compare that clears the row hit of write-queue entries after an
+auto-precharge. The entries of the closed bank keep their hit and wait for a
+column command that the closed bank never allows, while the entries of the
+other banks lose theirs and cost a PRE and ACT. ``subch_random`` runs the
+adaptive page policy, which closes a row with its column command only when
+no queued entry hits the row, and m049 survived it. m024 turns the read-mode
+ACT condition of a partial write from "merge read not issued" into "merge
+read issued", so a partial write can no longer open its row for the merge
+read. ``subch_random`` ran past the 300-second limit with it without
+failing. Its drain allows 20,000 cycles and its watchdog 200,000, while the
+``-O0`` build runs about 330 cycles a second. ``subch_closed_writes`` was written for both. It
+runs the closed page policy with refresh off and writes six lines to one row
+per round, one or two of them partial, and a round that does not drain in
+2,000 cycles fails. Both mutants fail its first round at cycle 2,070, and
+the unchanged RTL passes all nine rounds in 1,858 cycles.
 
 The chipkill rows m043 to m048 were drawn after erasure decoding, device
 marking, the patrol scrub and the error log were added. m043 stops the address RAM of
@@ -412,32 +476,34 @@ registers of ``lh_csr_ras`` as unmapped.
 CI time
 -------
 
-``make mutants`` runs 32 rows: the rows of the units in ``units.txt`` less
-the two waived and the retired rows. The rows of ``lh_csr_ras``, ``lh_scrub``
-and ``lh_ecc`` run on unit testbenches that build in a few minutes. Only
-``lh_bank``, ``lh_ref`` and ``lh_phy`` need the subchannel testbench in CI,
-and ``lh_sched`` will when it joins. Every such row builds it once with its
-mutant.
+``make mutants`` runs the 39 live rows, the rows of the units in
+``units.txt`` less the waived and the retired rows. Eleven of them, the rows
+of ``lh_bank``, ``lh_ref``, ``lh_phy`` and ``lh_sched``, need the subchannel
+testbench, and each of those verilates it once with its mutant. The object
+cache supplies the C++ objects of the unchanged modules, so Verilator itself
+takes most of such a build. The other rows run on unit testbenches.
 
-A full ``make JOBS=2 mutants`` was started on a clean clone of this branch
-with an empty object cache, before ``lh_sched`` left ``units.txt`` and before
-m041 was retired. It was stopped after 90 minutes, while it was still taking
-the baselines of the units' tests, because the machine was nearly out of memory.
-Its baseline of ``lh_scrub``, a whole scrub pass of 16.8 million cycles, ran
-past the 300-second limit there. In CI the baselines come from ``make test``,
-so this does not recur. The rows of ``lh_sched`` were run alone with ``one``
-and were stopped too, still in verilation of their mutated subchannel builds
-after more than 50 minutes. No time of a whole ``make mutants`` exists.
+A full ``make JOBS=2 MUTANT_JOBS=3 mutants`` was run on a clean clone of this
+branch with an empty object cache and no ``build/results``. It passed with
+all 39 rows killed in 3,072 s (51 minutes). The machine was shared with
+synthesis, layout and other test builds, at a load average of 12 to 19 where
+it was sampled, and during the first subchannel rows it had less than 200 MB
+of memory available.
 
-=======================================  ====================================
-step                                     time
-=======================================  ====================================
-unmutated subchannel build at ``-O0``    830 s
-``subch_random`` on that build           112 s (5,954 cycles)
-``subch_ue``, ``subch_urgency_pass``     10 s and 25 s
-ten unit-bench rows (m031 to m048)       2,959 s, two at a time
-=======================================  ====================================
+==========================================  ==========================
+step                                        time
+==========================================  ==========================
+baselines of the 33 tests, built and run    586 s
+unmutated subchannel build at ``-O0`` with  about 240 s
+its first test
+first three subchannel rows (m015, m017,    1,512 s to 1,747 s each,
+m018), while memory was short               three at a time
+later subchannel rows                       107 s to 331 s each
+unit-bench rows                             7 s to 73 s each
+all rows, after the baselines               2,485 s
+==========================================  ==========================
 
-Every figure here was taken on the shared 8-core machine at a load average
-between 35 and 43, so it is several times what the same step takes on an
-idle machine. The ten-minute aim of ``make mutants`` was not shown to hold.
+CI takes the baselines from ``make test``, so its mutant stage would take
+about 41 minutes on this run's figures, and about 16 minutes if the first
+three subchannel rows had built as fast as the later ones. Both are over the
+ten-minute aim, which the mutant stage is not shown to meet.
