@@ -506,4 +506,4 @@ all rows, after the baselines               2,485 s
 CI takes the baselines from ``make test``, so its mutant stage would take
 about 41 minutes on this run's figures, and about 16 minutes if the first
 three subchannel rows had built as fast as the later ones. Both are over the
-ten-minute aim, which the mutant stage is not shown to meet.
+ten minutes planned for the stage, which it is not shown to meet.

@@ -202,7 +202,7 @@ traffic (`make test-top_reduced_rand_bw`).
 | cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
 | formal tasks of `make formal` | every task decided and passing | 10 of 10 pass, about 2 minutes | `make formal` |
 | scheduler starvation, bounded search at two-entry queues, depth 30 | passes | fails at step 18 (a wait of 17 against the harness bound of 16) | `make formal-sched` (in `make formal-full`) |
-| mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
+| mutant rows in CI | every row killed | 39 of 39 live rows killed, with every unit's rows in CI, in 51 minutes on a clean clone (41 for the rows, the rest for baselines that CI takes from `make test`); m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make JOBS=2 MUTANT_JOBS=3 mutants` |
 | `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
 
 Coverage counts Verilator's line points of every module in `rtl/lh_top.f`,
@@ -324,12 +324,13 @@ with its reason. This release misses these targets:
   at its small size and fails at step 18, where mitigation and a refresh at
   its bound, which the row priority puts first, take the row slot ahead of
   the read. The task runs in `make formal-full` only.
-- Mutants: of the 44 rows, the rows of lh_sched (m022, m023, m024, m049) were
-  not run on this RTL and the rows of lh_mit wait on m034, which survives and
-  is not proved equivalent (its sby miter did not finish in 40 minutes), so
-  both units stay out of CI. m016 and m030 take the two waivers, and m026 and
-  m041 are retired as equivalent under an assumption. See the mutation
-  document.
+- Mutants: five of the 44 rows are equivalent mutants. m016 and m030 take the
+  two waivers that the requirements allow, and m026, m034 and m041 are
+  retired as equivalent, each replaced by a row drawn on its unit, which the
+  requirements do not provide for. The rows took 41 minutes in a full
+  `make mutants` on the shared machine while it was short of memory, over the
+  ten minutes planned for the stage, because each of the 11 subchannel rows
+  verilates the whole subchannel testbench. See the mutation document.
 - Layout covers lh_map, lh_ref and lh_phy only, so the sign-off by layout is
   not met: lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have not been
   laid out with the present constraints (the one lh_csr run under the
