@@ -432,7 +432,7 @@ equivalence section with k = 2. It compares every register bit of the two
 copies, 942 in the reduced and 9,314 in the full build, which matches the
 flip-flop and memory bits that Yosys ``stat`` reports for ``lh_mit``. sby
 proves it with smtbmc and bitwuzla, where yices had not finished step 2 of
-the full build after 10 minutes. To show that the check is not vacuous, it
+the full build after 15 minutes. To show that the check is not vacuous, it
 was also run with the state compared in step 1, where it fails, and against
 copies that reset ``count_reg`` to 1 or ``offer_port_reg`` to 3, where it
 fails at the outputs in step 1. m034 is retired with m042 as its
@@ -442,27 +442,27 @@ rounds make banks join in a shuffled order and offer them with a choice of
 banks.
 
 The rows of ``lh_sched`` were run again after the insertion and queue changes
-of ``lh_sched_wq``. Their lines had moved with the same text and the rows
-were moved to follow them. m022 resets the merge line busy bits to ones. m023
-treats any issued write, or a partial write that is only selected, as the
-issue of a partial write, which frees a merge line that is still owned.
-``lh_sched_chk`` catches both in ``subch_random`` within the first few
-hundred cycles. m049 inverts
-the bank compare that clears the row hit of write-queue entries after an
-auto-precharge. The entries of the closed bank keep their hit and wait for a
-column command that the closed bank never allows, while the entries of the
-other banks lose theirs and cost a PRE and ACT. ``subch_random`` runs the
-adaptive page policy, which closes a row with its column command only when
-no queued entry hits the row, and m049 survived it. m024 turns the read-mode
-ACT condition of a partial write from "merge read not issued" into "merge
-read issued", so a partial write can no longer open its row for the merge
-read. ``subch_random`` ran past the 300-second limit with it without
-failing. Its drain allows 20,000 cycles and its watchdog 200,000, while the
-``-O0`` build runs about 330 cycles a second. ``subch_closed_writes`` was written for both. It
-runs the closed page policy with refresh off and writes six lines to one row
-per round, one or two of them partial, and a round that does not drain in
-2,000 cycles fails. Both mutants fail its first round at cycle 2,070, and
-the unchanged RTL passes all nine rounds in 1,858 cycles.
+of ``lh_sched_wq``. Their lines had moved with the same text, and the rows
+already follow them. m022 resets the merge line busy bits to ones. m023 treats
+any issued write, or a partial write that is only selected, as the issue of a
+partial write, which frees a merge line that is still owned. ``lh_sched_chk``
+catches both in ``subch_random`` within the first few hundred cycles. m049
+inverts the bank compare that clears the row hit of write-queue entries after
+an auto-precharge. The entries of the closed bank keep their hit and wait for
+a column command, which the closed bank does not allow until another command
+opens it again, while the entries of the other banks lose their hit and cost a
+PRE and ACT. ``subch_random`` runs the adaptive page policy, which closes a
+row with its column command only when no other queued entry hits the row, and
+m049 survived it. m024 turns the read-mode ACT condition of a partial write
+from "merge read not issued" into "merge read issued", so a partial write can
+no longer open its row for the merge read. ``subch_random`` ran past the
+300-second limit with it without failing. Its drain allows 20,000 cycles and
+its watchdog 200,000, while the ``-O0`` build runs about 330 cycles a second.
+``subch_closed_writes`` was written for both. It runs the closed page policy
+with refresh off and writes six lines to one row per round, one or two of them
+partial, and a round that does not drain in 2,000 cycles fails. Both mutants
+fail its first round at cycle 2,070, and the unchanged RTL passes all nine
+rounds in 1,858 cycles.
 
 The chipkill rows m043 to m048 were drawn after erasure decoding, device
 marking, the patrol scrub and the error log were added. m043 stops the address RAM of
