@@ -188,7 +188,7 @@ row    proof                                                 result
 m016   eqy, full and reduced build                           equivalent
 m026   sby miter, no entry found while init done is low      equivalent, full build (17 s)
 m030   eqy, full and reduced build                           equivalent
-m034   bounded sby miter, depth 3, every register equal in   equivalent, full (208 s) and
+m034   bounded sby miter, depth 3, every register equal in   equivalent, full (61 s) and
        step 2                                                reduced build (7 s)
 m041   sby miter, no PRE in the cycle after a reset cycle    equivalent, reduced build
                                                              (1,352 s)
