@@ -679,7 +679,10 @@ module tb_lh_top;
 `include "tb_lh_top_rh.sv"
 `include "tb_lh_top_ecc.sv"
 `include "tb_lh_top_pm.sv"
+  // LH_GATE drops the modes that read internal rtl signals, which a netlist does not have
+`ifndef LH_GATE
 `include "tb_lh_top_idle.sv"
+`endif
 `include "tb_lh_top_benign.sv"
 
   // random traffic, also the lead-in of the reset and idle modes
@@ -746,12 +749,14 @@ module tb_lh_top;
     int refi;
     int refi2;
     traffic_modes traffic;
-    rh_modes rh;
-    rh_fault_modes rh_fault;
     ecc_modes ecc;
     pm_modes pm;
-    idle_modes idle;
     benign_modes benign;
+`ifndef LH_GATE
+    rh_modes rh;
+    rh_fault_modes rh_fault;
+    idle_modes idle;
+`endif
     errors = 0;
     cycle = 0;
     checking = 1'b0;
@@ -777,12 +782,14 @@ module tb_lh_top;
       agents[p].reset_port();
     end
     traffic = new();
-    rh = new();
-    rh_fault = new();
     ecc = new();
     pm = new();
-    idle = new();
     benign = new();
+`ifndef LH_GATE
+    rh = new();
+    rh_fault = new();
+    idle = new();
+`endif
 
     refi = T_REFI_RESET;
     refi2 = T_REFI2_RESET;
@@ -810,6 +817,7 @@ module tb_lh_top;
       traffic.run_single_writer(20000, 100.0 * 16 * SUBCH * 64 / ((256 + 200) * (REDUCED ? 64 : 128)));
       "merge_chain": traffic.run_merge_chain(500);
       "merge_ue": traffic.run_merge_ue(3000);
+`ifndef LH_GATE
       "rh_single": rh.run_rh_single();
       "rh_double": rh.run_rh_double();
       "rh_many": rh.run_rh_many();
@@ -823,6 +831,7 @@ module tb_lh_top;
       "rh_benign_bw": rh.run_rh_benign_bandwidth(1'b0, 80.0);
       "rh_benign_bw_seq": rh.run_rh_benign_bandwidth(1'b1, 80.0);
       "rh_escape": rh.run_rh_escape();
+`endif
       "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf":
       benign.run_rh_benign_acts(mode.substr(15, mode.len() - 1));
       "ecc_fail_stuck": ecc.run_ecc_fail(FAULT_STUCK);
@@ -838,11 +847,13 @@ module tb_lh_top;
       "ecc_scrub_race": ecc.run_ecc_scrub_race();
       "ecc_scrub_drop": ecc.run_ecc_scrub_drop();
       "ecc_scrub_reset": ecc.run_ecc_scrub_reset();
+`ifndef LH_GATE
       "rh_fail_closed": rh_fault.run_rh_fail_closed();
       "rh_cfg_parity": rh_fault.run_rh_cfg_parity();
       "rh_word_parity": rh_fault.run_rh_word_parity();
       "rh_meter": rh_fault.run_rh_meter();
       "rh_telemetry": rh_fault.run_rh_telemetry();
+`endif
       "pm_pd_traffic": pm.run_pm_pd_traffic();
       "pm_sr_traffic": pm.run_pm_sr_traffic();
       "pm_refresh": pm.run_pm_refresh();
@@ -851,7 +862,9 @@ module tb_lh_top;
       "pm_reset": pm.run_pm_reset();
       "pm_counters": pm.run_pm_counters();
       "pm_idle_regs": pm.run_pm_idle_regs(200000, 95.0);
+`ifndef LH_GATE
       "pm_idle": idle.run_pm_idle();
+`endif
       default: begin
         errors++;
         $display("ERROR unknown mode %s", mode);

@@ -1,4 +1,6 @@
+`ifndef LH_GATE
 `include "tb_lh_top_wait.sv"
+`endif
 
   // tracker registers
   localparam int REG_RH_CFG = 'h140;
@@ -659,6 +661,7 @@
     end
   endtask
 
+`ifndef LH_GATE
   // tracker and mitigation modes
   class rh_modes;
 
@@ -1040,3 +1043,4 @@
   endclass
 
 `include "tb_lh_top_rh_modes.sv"
+`endif
