@@ -10,10 +10,13 @@ GATE_RESET_TIMEOUT ?= 3600
 GATE_VFLAGS := --binary --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -I$(RTLDIR) -Isw -CFLAGS "-I$(CURDIR)/sw -I$(CURDIR)/dv/cmodel" -CFLAGS -O0
 
-.PHONY: gate gate-reset $(addprefix gate-,$(GATE_UNITS))
+.PHONY: gate gate-reset gate-cells gate-top gate-top-rtl $(addprefix gate-,$(GATE_UNITS))
 gate:
 	@status=0; \
 	$(MAKE) --no-print-directory gate-reset || status=1; \
+	$(MAKE) --no-print-directory gate-cells || status=1; \
+	$(MAKE) --no-print-directory gate-top-rtl || status=1; \
+	$(MAKE) --no-print-directory gate-top || status=1; \
 	for unit in $(GATE_UNITS); do $(MAKE) --no-print-directory gate-$$unit || status=1; done; \
 	exit $$status
 
@@ -33,6 +36,60 @@ gate-reset:
 			echo FAIL > $(BUILD)/results/gate_reset; echo "FAIL gate_reset (log $(BUILD)/gate_reset/run.log)"; \
 			tail -20 $(BUILD)/gate_reset/run.log; exit 1; \
 		fi
+
+# plain functional models of the ASAP7 cells, written from the Liberty files and compared with the
+# stock models over every input value (combinational) or 4,000 random steps (sequential)
+ASAP7_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_CELLS := $(BUILD)/gate_cells/lh_gate_cells.v
+
+.PHONY: gate-cells
+gate-cells:
+	@test -n "$(FLOW_HOME)" || (echo "gate-cells needs FLOW_HOME"; exit 1)
+	@mkdir -p $(BUILD)/gate_cells/check
+	@python3 dv/gate/lh_gate_cells.py --lib-dir $(ASAP7_LIBS) --output $(GATE_CELLS)
+	@python3 dv/gate/lh_gate_cells.py --lib-dir $(ASAP7_LIBS) --prefix plain_ \
+		--output $(BUILD)/gate_cells/check/cells.v --check $(BUILD)/gate_cells/check/tb_lh_gate_cells.v > /dev/null
+	@$(VERILATOR) $(GATE_VFLAGS) --top-module tb_lh_gate_cells -Mdir $(BUILD)/gate_cells/check -o Vtb_lh_gate_cells \
+		$(BUILD)/gate_cells/check/tb_lh_gate_cells.v $(BUILD)/gate_cells/check/cells.v $(ASAP7_CELLS) \
+		> $(BUILD)/gate_cells/check/build.log 2>&1 || (tail -40 $(BUILD)/gate_cells/check/build.log; exit 1)
+	@BUILD=$(BUILD) scripts/run_test.sh gate_cells $(BUILD)/gate_cells/check/Vtb_lh_gate_cells; \
+		grep -q PASS $(BUILD)/results/gate_cells
+
+# top-level testbench of the reduced build in mode random, on the netlist and on the rtl: 64 rounds
+# of random bursts from the four ports under backpressure, every B and R response and every read
+# beat checked against the C memory model, no timing violation in the DRAM model and every port
+# idle at the end. LH_GATE leaves out the checker binds and the modes that read internal signals.
+# The netlist is built with the plain cell models, because with the stock ones Verilator needs
+# more memory than the build machine has. GATE_TOP_CELLS=stock builds it with the stock models.
+GATE_TOP_MODE ?= random
+GATE_TOP_CELLS ?= plain
+GATE_TOP_TIMEOUT ?= 7200
+GATE_TOP_SRC = $(filter-out dv/chk/% $(TOP_RTL),$(TOP_SRC))
+GATE_TOP_VFLAGS = $(GATE_VFLAGS) -Idv/tb --output-groups 24 --output-split-cfuncs 1000 \
+	+define+LH_REDUCED +define+LH_GATE
+
+# gate_top(test, design): build tb_lh_top against the design files and run the mode
+define gate_top
+$(subst _,-,$(1)):
+	@mkdir -p $(BUILD)/$(1)
+	@$(VERILATOR) $(GATE_TOP_VFLAGS) --top-module tb_lh_top -Mdir $(BUILD)/$(1) -o Vtb_lh_top \
+		$$(GATE_TOP_SRC) $(2) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+	@BUILD=$(BUILD) RUN_LIMIT=$(GATE_TOP_TIMEOUT) scripts/run_test.sh $(1) $(BUILD)/$(1)/Vtb_lh_top \
+		+verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) +mode=$(GATE_TOP_MODE); \
+		grep -q PASS $(BUILD)/results/$(1)
+endef
+
+# the source lists of dv/mk/top.mk are read when the recipe runs
+$(eval $(call gate_top,gate_top_rtl,$$(TOP_RTL)))
+$(eval $(call gate_top,gate_top,$(GATE_NETLIST) $$(if $$(filter stock,$$(GATE_TOP_CELLS)),$$(ASAP7_CELLS),$$(GATE_CELLS)) \
+	dv/models/fakeregfile_*.v))
+
+gate-top: gate-netlist $(if $(filter stock,$(GATE_TOP_CELLS)),,gate-cells)
+
+.PHONY: gate-netlist
+gate-netlist:
+	@test -n "$(FLOW_HOME)" || (echo "the cell models need FLOW_HOME"; exit 1)
+	@test -f $(GATE_NETLIST) || (echo "no netlist $(GATE_NETLIST), run make synth LH_BUILD=reduced"; exit 1)
 
 # gate_unit(unit, top, sources): the unit's own testbench on its routed netlist, in Verilator
 define gate_unit
