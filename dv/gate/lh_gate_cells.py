@@ -1,13 +1,12 @@
 #!/usr/bin/env python3
-"""Write plain functional Verilog models of the ASAP7 standard cells from their Liberty files.
+"""Plain functional Verilog models of the ASAP7 standard cells, written from their Liberty files.
 
-The stock cell models carry specify blocks, delayed nets and UDP flops, which Verilator expands
-per instance. A netlist of half a million cells then needs more memory to build than the build
-machine has, so the top-level gate test uses these models instead. With --check the script also
-writes a testbench that compares every generated cell with its stock model (make gate-cells).
+Verilator expands the specify blocks, delayed nets and UDP flops of the stock models in every
+instance, and the reduced netlist then needs more memory to build than the machine has.
 """
 
 import argparse
+import glob
 import gzip
 import re
 import sys
@@ -195,10 +194,9 @@ def main():
     parser.add_argument("--lib-dir", required=True, help="platforms/asap7/lib/NLDM of the flow")
     parser.add_argument("--output", required=True)
     parser.add_argument("--prefix", default="", help="prepended to every module name")
-    parser.add_argument("--check", help="also write the comparison testbench here")
+    parser.add_argument("--check", help="also write a testbench that compares each model with the stock one")
     args = parser.parse_args()
 
-    import glob
     cells = {}
     for lib in LIBS:
         paths = sorted(glob.glob("%s/asap7sc7p5t_%s_RVT_TT_nldm_*.lib*" % (args.lib_dir, lib)))
