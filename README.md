@@ -112,7 +112,7 @@ make lint test elab coverage formal mutants
 | `make model` | the Murphi models of the ordering rules and the tracker pipeline (needs rumur) | no |
 | `make synth`, `make synth-unit UNIT=NAME` | ASAP7 synthesis and slow-corner timing of the block or one unit (needs `FLOW_HOME`) | no |
 | `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow | no |
-| `make gate`, `make gate-reset`, `make gate-NAME` | gate-level tests of the reduced netlist and of routed units | no |
+| `make gate`, `make gate-reset`, `make gate-top`, `make gate-NAME` | gate-level tests of the reduced netlist and of routed units | no |
 | `make benign-replay` | the tracker C model over recorded ACT streams | no |
 
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
@@ -163,6 +163,24 @@ its release every control output must be known (`irq`, `s_apb_pready`,
 of each port, and `cmd0`, `cmd1` and `wdata_valid` of each subchannel).
 `make gate-NAME` runs the unit testbench of a laid-out unit on its routed
 netlist in Verilator, which accepts the stock ASAP7 cell models.
+
+`make gate-top` runs the top-level testbench in mode `random` on the same
+reduced netlist in Verilator, with the DDR5 device model and the C reference
+model as in the RTL tests. The four ports issue 64 rounds of random bursts
+under backpressure, and every B and R response and every read beat is checked,
+as are the device model's timing rules and the idle ports at the end. The
+build defines `LH_GATE`, which leaves out the bound checkers and the modes
+that read internal RTL signals. `make gate-top-rtl` builds the same testbench
+with the same define against `rtl/`, so a failure of the netlist alone points
+at the netlist. The netlist is built with plain functional cell models, which
+`dv/gate/lh_gate_cells.py` writes from the ASAP7 Liberty files, because the
+stock models' specify blocks, delayed nets and UDP flops are expanded in every
+instance and Verilator then needs more memory than the build machine has.
+`make gate-cells` compares every plain model with its stock model, over every
+input value for combinational cells and over 4,000 random steps for
+sequential ones. The flop with both asynchronous set and reset
+(`DFFASRHQNx1`) has no plain model, so a netlist that uses it fails to build.
+`GATE_TOP_CELLS=stock` builds with the stock models.
 
 ## Results
 
