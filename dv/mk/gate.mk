@@ -59,8 +59,8 @@ gate-cells:
 # of random bursts from the four ports under backpressure, every B and R response and every read
 # beat checked against the C memory model, no timing violation in the DRAM model and every port
 # idle at the end. LH_GATE leaves out the checker binds and the modes that read internal signals.
-# The netlist is built with the plain cell models, because with the stock ones Verilator needs
-# more memory than the build machine has. GATE_TOP_CELLS=stock builds it with the stock models.
+# The netlist is built with the plain cell models, which Verilator builds in less memory and
+# simulates many times faster than the stock ones. GATE_TOP_CELLS=stock uses the stock models.
 GATE_TOP_MODE ?= random
 GATE_TOP_CELLS ?= plain
 GATE_TOP_TIMEOUT ?= 7200

@@ -175,7 +175,7 @@ with the same define against `rtl/`, so a failure of the netlist alone points
 at the netlist. The netlist is built with plain functional cell models, which
 `dv/gate/lh_gate_cells.py` writes from the ASAP7 Liberty files, because the
 stock models' specify blocks, delayed nets and UDP flops are expanded in every
-instance and Verilator then needs more memory than the build machine has.
+instance.
 `make gate-cells` compares every plain model with its stock model, over every
 input value for combinational cells and over 4,000 random steps for
 sequential ones. The flop with both asynchronous set and reset
@@ -301,13 +301,29 @@ Gate-level tests:
 | lh_map unit testbench (`lh_map_full`) | routed lh_map | Verilator 5.052, ASAP7 cell models | passes | `make gate-lh_map` |
 | reset from X, every control output known for 256 cycles | reduced build, 560,474 cells | Icarus Verilog 13.0 | passes, no unknown control output in 256 cycles, 215 s with the compile | `make gate-reset` |
 | lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052 | not run, no layout | `make gate-lh_csr` |
+| plain cell models against the stock ones | 201 ASAP7 RVT cells | Verilator 5.052 | passes, no mismatch | `make gate-cells` |
+| top-level mode `random` (256 bursts, 3,366 cycles) | reduced-build RTL with `LH_GATE` | Verilator 5.052 | passes, 153 s build and 1.9 s run | `make gate-top-rtl` |
+| top-level mode `random` | reduced build, 560,308 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, the build was killed by the kernel out of memory after 14 minutes at 5.0 GB | `make gate-top` |
 
 The same reset testbench passes on the reduced-build RTL in Icarus (no
 unknown control output in 256 cycles), which was run by hand to check the
-testbench. No top-level test has been run on a netlist. The top-level
-testbench reads internal signals of the RTL in several modes and binds its
-checkers to RTL modules, and a Verilator build of the reduced netlist was
-not tried, so the unit testbench of a routed unit stands in for it.
+testbench.
+
+The plain cell models were tried by hand on the synthesized lh_csr (19,368
+cells) with its unit testbench, which passes with either set. Verilator
+needed 446 MB and 33 s to build it with the plain models and 689 MB and 47 s
+with the stock ones, and the simulation took 2.9 s and 60.6 s. The scheduler's
+write queue of the reduced netlist (77,861 cells and 13 RAM macros) took 58 s
+and 1.3 GB to verilate on its own with the plain models.
+
+No top-level test has passed on a netlist. The one build of `make gate-top`
+on the reduced netlist reached 5.0 GB within a minute, then ran on one core
+for 13 minutes without growing or writing any output, and was killed by the
+kernel when the machine ran out of memory (another Verilator run of 1.3 GB
+had just started beside it). No C++ was written, so nothing of the netlist
+was simulated. Whether the build would finish, and in how much memory, is
+not known. The figures above suggest about 10 GB if it grows in proportion to
+the cells, more than the shared build machine can spare for one job.
 
 ## Known issues
 
@@ -352,9 +368,11 @@ with its reason. This release misses these targets:
   not met: lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have not been
   laid out with the present constraints (the one lh_csr run under the
   earlier ones was stopped in detailed routing), and lh_axi, lh_mit and
-  lh_sched are past its size. No top-level test has been run on a netlist, because the
-  top-level testbench reads internal RTL signals and binds checkers to RTL
-  modules; the unit testbench of a routed unit stands in for it.
+  lh_sched are past its size. No top-level test has passed on a netlist.
+  `make gate-top` runs mode `random` of the top-level testbench on the
+  reduced netlist and passes on the RTL (`make gate-top-rtl`), but its one
+  netlist build was killed out of memory after 14 minutes at 5.0 GB, so the
+  first half of the gate-level sign-off is not met.
 - The cover point `cp_wdb_full` (a port's 32-line write data buffer full) is
   not reached by any test.
 - `top_reduced_seq_bw`: 84.7% of the reduced build's own peak, below the 90%
