@@ -18,7 +18,7 @@ TESTS += lh_rh_benign
 $(BUILD)/lh_rh_benign/lh_rh_benign_test: dv/cmodel/lh_rh_benign_test.c $(RH_MODEL) $(MAP_MODEL) \
 		dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_map.h sw/lh_regs.h
 	@mkdir -p $(BUILD)/lh_rh_benign
-	@$(CC) -O2 -Wall -Wextra -Isw -Idv/cmodel -o $@ dv/cmodel/lh_rh_benign_test.c $(RH_MODEL) $(MAP_MODEL)
+	@$(CC) -O2 -Wall -Wextra -Isw -Idv/cmodel -o $@ dv/cmodel/lh_rh_benign_test.c $(RH_MODEL) $(MAP_MODEL) -lm
 .PHONY: test-lh_rh_benign
 test-lh_rh_benign: $(BUILD)/lh_rh_benign/lh_rh_benign_test
 	@BUILD=$(BUILD) scripts/run_test.sh lh_rh_benign $<
