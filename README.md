@@ -177,7 +177,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.6% with metering off, 87.7% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same with 16-line sequential bursts on the benign port | 80% | 51.1% with metering off, 23.9% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
-| benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model | no trigger, no HEAVY | uniform random at 65% of peak and at one ACT per cycle: none; sequential at 90%: 138,528 triggers, 64 sub-banks HEAVY; Zipf: 845 triggers (not met) | `make test-lh_rh_benign` |
+| benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 72.1% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 1,218, 1,195 and 1,200; uniform random at one ACT per cycle: none, highest S 1,622; sequential 16 MiB regions per port at 97.8%: 2,638 ACTs of one row per window, 561,107 triggers, 64 sub-banks HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | 9,942 ACTs of other rows under the sequential generators (not met) | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 98.80% and 98.79%, tracker 100%, ECC 100% in the two subchannels; 0 | `make test-top_pm_idle` |
