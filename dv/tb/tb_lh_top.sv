@@ -819,7 +819,7 @@ module tb_lh_top;
       "rh_thresholds": rh.run_rh_thresholds();
       "rh_refresh_bound": rh.run_rh_refresh_bound();
       "rh_radius2": rh.run_rh_radius2();
-      "rh_benign": rh.run_rh_benign();
+      "rh_benign": benign.run_rh_benign();
       "rh_benign_bw": rh.run_rh_benign_bandwidth(1'b0, 80.0);
       "rh_benign_bw_seq": rh.run_rh_benign_bandwidth(1'b1, 80.0);
       "rh_escape": rh.run_rh_escape();

@@ -1,6 +1,8 @@
   // benign generators at the reset tracker configuration, ACTs recorded at the PHY
   localparam longint BenignSpan = 640000;
   localparam int BenignHugeLines = 32768;
+  localparam int BenignColumnSpan = 8192;
+  localparam int BenignThinnedLines = 256;
   localparam int BenignArrayPages = 128;
   localparam int BenignPageLines = 64;
   localparam int BenignHotPages = 65536;
@@ -39,8 +41,9 @@
   // benign ACT modes
   class benign_modes;
 
-    // triad a = b + s c over three arrays of 2 MiB pages, in 1 KiB bursts
-    task automatic triad_stream(int port);
+    // triad a = b + s c over three arrays of 2 MiB pages, in 1 KiB bursts. A thinned triad
+    // keeps column 0 of every row of its pages, so each row pass takes one line instead of 128.
+    task automatic triad_stream(int port, bit thinned = 1'b0);
       longint pages[3][BenignArrayPages];
       longint n;
       foreach (pages[a, k]) pages[a][k] = benign_frame(BenignHugeLines);
@@ -49,8 +52,13 @@
         while (agents[port].read_queue.size() < 8 && agents[port].write_queue.size() < 4) begin
           longint offset;
           longint page;
-          offset = (n * 16) % BenignHugeLines;
-          page = (n * 16 / BenignHugeLines) % BenignArrayPages;
+          if (thinned) begin
+            offset = (n * 16) % 64 + (n * 16) % BenignThinnedLines / 64 * BenignColumnSpan;
+            page = (n * 16 / BenignThinnedLines) % BenignArrayPages;
+          end else begin
+            offset = (n * 16) % BenignHugeLines;
+            page = (n * 16 / BenignHugeLines) % BenignArrayPages;
+          end
           queue_demand(port, make_burst(1'b0, n % 8, (pages[1][page] + offset) * 64, 16, 6, `LH_BURST_INCR, 0));
           queue_demand(port, make_burst(1'b0, (n + 4) % 8, (pages[2][page] + offset) * 64, 16, 6,
                                         `LH_BURST_INCR, 0));
@@ -158,6 +166,63 @@
                  foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
       end
       errors += tb_benign_acts_replay(test_name(name), kind != "zipf", BenignSpan, path);
+    endtask
+
+    // T and L follow the window as the reset values follow the real one (L at least W / 5120, T
+    // twice L), so a window of 128 refreshes of T_REFI2 gives L 16 and T 32. The window is 1/128
+    // of the real one, and the thinned triad divides each row's ACTs by the 128 columns.
+    task automatic run_rh_benign();
+      string kinds[3] = '{"triad", "uniform random", "zipf"};
+      rh_configure(1, 32, 16, 16384, 64);
+      rh_watch = 1'b1;
+
+      // three boundaries so that every rank has passed two and its fresh HEAVY sub-banks are LIGHT
+      watchdog = cycle + 300000 + 3 * (200000 + 50000) + 50000;
+      wait_boundaries(3, 300000);
+
+      for (int kind = 0; kind < 3; kind++) begin
+        $display("RH %s %s generators from cycle %0d", test_name("rh_benign"), kinds[kind], cycle);
+        $fflush();
+        most_row_acts = 0;
+        most_subbank_acts = 0;
+        background_on = 1'b1;
+        case (kind)
+          0:
+          fork
+            triad_stream(0, 1'b1);
+            triad_stream(1, 1'b1);
+            triad_stream(2, 1'b1);
+            triad_stream(3, 1'b1);
+          join_none
+          1:
+          fork
+            random_stream(0);
+            random_stream(1);
+            random_stream(2);
+            random_stream(3);
+          join_none
+          default:
+          fork
+            hot_page_stream(0);
+            hot_page_stream(1);
+            hot_page_stream(2);
+            hot_page_stream(3);
+          join_none
+        endcase
+        wait_boundaries(2, 200000);
+        stop_background(50000);
+        $display("RH %s %s: most ACTs in one window %0d of a row, %0d of a sub-bank (T %0d, L %0d)",
+                 test_name("rh_benign"), kinds[kind], most_row_acts, most_subbank_acts, 32, 16);
+        $display("RH %s %0d ACTs of other rows so far", test_name("rh_benign"), foreign_acts);
+        $fflush();
+      end
+
+      rh_report("rh_benign");
+      if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0 || rh_to_heavy != 0) begin
+        errors++;
+        $display("ERROR benign traffic caused tracker work: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs, %0d entries into HEAVY",
+                 foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
+      end
     endtask
 
   endclass

@@ -562,40 +562,6 @@
 `endif
   endtask
 
-  // benign generators: no ACT of a row that no port asked for over many windows
-  task automatic zipf_stream(int port);
-    longint lines[$];
-    real cumulative[$];
-    real total;
-    int n;
-    total = 0.0;
-    for (int k = 0; k < 512; k++) begin
-      lines.push_back({$urandom, $urandom} % capacity_lines());
-      total += 1.0 / real'(k + 1);
-      cumulative.push_back(total);
-    end
-    n = 0;
-    while (background_on) begin
-      while (agents[port].read_queue.size() < 16 && agents[port].write_queue.size() < 8) begin
-        real draw;
-        int low;
-        int high;
-        draw = total * real'($urandom) / 4294967296.0;
-        low = 0;
-        high = lines.size() - 1;
-        while (low < high) begin
-          int middle;
-          middle = (low + high) / 2;
-          if (cumulative[middle] < draw) low = middle + 1;
-          else high = middle;
-        end
-        queue_demand(port, make_burst((n % 3) == 2, n % 8, lines[low] * 64, 1, 6, `LH_BURST_INCR, 0));
-        n++;
-      end
-      @(negedge clk);
-    end
-  endtask
-
   // benign port: random lines, or 16-line bursts that walk through its own region
   task automatic benign_reads(int port, bit sequential = 1'b0);
     int n;
@@ -843,59 +809,6 @@
       stop_attack(0, 20000);
       rh_report("rh_radius2");
       expect_mitigations("radius 2 attack");
-    endtask
-
-    // T and L follow the window as the reset values follow the real one (L at least W / 5120, T
-    // twice L): a window of 128 refreshes of T_REFI2 gives L 16 and T 32
-    task automatic run_rh_benign();
-      string kinds[3] = '{"sequential", "uniform random", "zipf"};
-      rh_configure(1, 32, 16, 16384, 64);
-      rh_watch = 1'b1;
-
-      // two windows are 159,744 cycles, and the watchdog sits just past the sum of the limits
-      watchdog = cycle + 300000 + 3 * (200000 + 50000) + 50000;
-      wait_boundaries(3, 300000);
-
-      for (int kind = 0; kind < 3; kind++) begin
-        $display("RH %s %s generators from cycle %0d", test_name("rh_benign"), kinds[kind], cycle);
-        $fflush();
-        most_row_acts = 0;
-        most_subbank_acts = 0;
-        background_on = 1'b1;
-        case (kind)
-          0: fork
-            sequential_stream(0);
-            sequential_stream(1);
-            sequential_stream(2);
-            sequential_stream(3);
-          join_none
-          1: fork
-            random_stream(0);
-            random_stream(1);
-            random_stream(2);
-            random_stream(3);
-          join_none
-          default: fork
-            zipf_stream(0);
-            zipf_stream(1);
-            zipf_stream(2);
-            zipf_stream(3);
-          join_none
-        endcase
-        wait_boundaries(2, 200000);
-        stop_background(50000);
-        $display("RH %s %s: most ACTs in one window %0d of a row, %0d of a sub-bank (T %0d, L %0d)",
-                 test_name("rh_benign"), kinds[kind], most_row_acts, most_subbank_acts, 32, 16);
-        $display("RH %s %0d ACTs of other rows so far", test_name("rh_benign"), foreign_acts);
-        $fflush();
-      end
-
-      rh_report("rh_benign");
-      if (foreign_acts != 0 || rh_mitigations != 0 || rh_mitigation_acts != 0 || rh_to_heavy != 0) begin
-        errors++;
-        $display("ERROR benign traffic caused tracker work: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs, %0d entries into HEAVY",
-                 foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
-      end
     endtask
 
     // port 0 reads alone, then beside a many-sided attack from port 1 with metering off and under
