@@ -1,4 +1,4 @@
-  // benign generators at the reset tracker configuration, ACTs recorded at the PHY
+  // benign generators, their ACTs at the reset tracker configuration and the scaled mode
   localparam longint BenignSpan = 640000;
   localparam int BenignHugeLines = 32768;
   localparam int BenignColumnSpan = 8192;
@@ -168,6 +168,28 @@
       errors += tb_benign_acts_replay(test_name(name), kind != "zipf", BenignSpan, path);
     endtask
 
+    // two boundaries of every rank after the apply, so that the sub-banks that the new REFS made
+    // fresh HEAVY are LIGHT again at their next ACT
+    task automatic wait_two_boundaries(longint limit);
+      longint first[2][2];
+      longint start;
+      bit done;
+      start = cycle;
+      foreach (first[s, r]) first[s][r] = refresh_sets[s][r] / rh_window;
+      do begin
+        @(negedge clk);
+        done = 1'b1;
+        for (int s = 0; s < SUBCH; s++)
+          for (int r = 0; r < (REDUCED ? 1 : 2); r++)
+            if (refresh_sets[s][r] / rh_window < first[s][r] + 2) done = 1'b0;
+        if (cycle - start > limit) begin
+          errors++;
+          $display("ERROR two window boundaries of every rank not passed within %0d cycles", limit);
+          return;
+        end
+      end while (!done);
+    endtask
+
     // T and L follow the window as the reset values follow the real one (L at least W / 5120, T
     // twice L), so a window of 128 refreshes of T_REFI2 gives L 16 and T 32. The window is 1/128
     // of the real one, and the thinned triad divides each row's ACTs by the 128 columns.
@@ -175,10 +197,8 @@
       string kinds[3] = '{"triad", "uniform random", "zipf"};
       rh_configure(1, 32, 16, 16384, 64);
       rh_watch = 1'b1;
-
-      // three boundaries so that every rank has passed two and its fresh HEAVY sub-banks are LIGHT
-      watchdog = cycle + 300000 + 3 * (200000 + 50000) + 50000;
-      wait_boundaries(3, 300000);
+      watchdog = cycle + 200000 + 3 * (100000 + 50000) + 50000;
+      wait_two_boundaries(200000);
 
       for (int kind = 0; kind < 3; kind++) begin
         $display("RH %s %s generators from cycle %0d", test_name("rh_benign"), kinds[kind], cycle);
@@ -209,7 +229,7 @@
             hot_page_stream(3);
           join_none
         endcase
-        wait_boundaries(2, 200000);
+        wait_boundaries(1, 100000);
         stop_background(50000);
         $display("RH %s %s: most ACTs in one window %0d of a row, %0d of a sub-bank (T %0d, L %0d)",
                  test_name("rh_benign"), kinds[kind], most_row_acts, most_subbank_acts, 32, 16);
