@@ -178,7 +178,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.6% with metering off, 87.7% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same with 16-line sequential bursts on the benign port | 80% | 51.1% with metering off, 23.9% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 72.1% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 1,218, 1,195 and 1,200; uniform random at one ACT per cycle: none, highest S 1,622; sequential 16 MiB regions per port at 97.8%: 2,638 ACTs of one row per window, 561,107 triggers, 64 sub-banks HEAVY (not met) | `make test-lh_rh_benign` |
-| benign generators at the top level with T 32 and L 16 scaled to a 79,872-cycle window | 0 tracker-induced commands | 9,942 ACTs of other rows under the sequential generators (not met) | `make test-top_rh_benign` |
+| benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | triad with two windows per generator: 0 ACTs of other rows, most ACTs of one row 3 and of one sub-bank 328 in a window; the run then reached the 900-second limit in its uniform random phase on a machine with a load of 20 to 30, and the form with one window per generator has not been run (not met) | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 98.80% and 98.79%, tracker 100%, ECC 100% in the two subchannels; 0 | `make test-top_pm_idle` |
 | the same at the reset idle times and power timers (PM_PD_IDLE 256, PM_SR_IDLE 16,384) with power-down and self-refresh enabled, from the `PM_OFF_` counters | 95% each | full build: scheduler 97.8%, queue, tracker and ECC 100%; reduced build: the same | `make test-top_pm_idle_regs`, `make test-top_reduced_pm_idle_regs` |
@@ -308,14 +308,20 @@ with its reason. This release misses these targets:
   not been built. Under metering the port does worse, because its own
   sampled ACTs to the attacked sub-bank are charged to it.
 - Benign traffic over full-length windows: at the reset T 4,096 and L 2,048,
-  chosen by the rule of the interface specification, uniform random traffic
-  stays LIGHT, but the sequential and Zipf generators of the C model
-  (`lh_rh_benign`) trigger. The model's sequential stream opens a row up to
-  1,303 times per window, which the block's own page policy does not do under
-  the generators of `top_rh_benign_acts_*` (at most 151). `top_rh_benign`,
-  which scales T and L by the same rule to its short window, saw 9,942 ACTs of
-  other rows under its sequential generators and then reached the 900-second
-  limit in its uniform random phase, so its last two phases are not seen.
+  chosen by the rule of the interface specification, the triad, uniform random
+  and Zipf hot-page generators stay LIGHT with no trigger in `lh_rh_benign`,
+  which now passes their lines through a model of the subchannel's queues,
+  page policy, bank timing and refresh. The model's ACTs agree with the
+  block's own under the same generators (most ACTs of one row in the span 150
+  against 152 for the triad), with 5% to 11% fewer ACTs per sub-bank. The
+  sequential generator of `seq_bw`, which reads 16 MiB per port, does not stay
+  LIGHT. Every line is a row miss, a row takes about 2,638 ACTs per window
+  against T - L = 2,048, and the 64 sub-banks that hold the four regions reach
+  L and enter HEAVY, also at T 8,191 and L 4,095. `top_rh_benign` now scales
+  the triad with its window by keeping one column of each row, so that row
+  counts shrink with T. Its triad phase saw no ACT of another row, but the run
+  reached the 900-second limit on a loaded machine, and the shorter form with
+  one window per generator has not been run.
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
   every subchannel and top-level test (longest wait 4,222 cycles, in
