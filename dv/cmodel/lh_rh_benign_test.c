@@ -66,14 +66,15 @@
 #define CACHED_PAGES 2048
 #define SKEW 0.99
 #define REGION_BURSTS 16384
+#define ZIPF_LINES 512
 
-enum { UNIFORM_PEAK, TRIAD, UNIFORM, HOT_PAGES_KIND, REGIONS, KINDS };
+enum { UNIFORM_PEAK, TRIAD, UNIFORM, HOT_PAGES_KIND, HOT_LINES, REGIONS, KINDS };
 
 static const char *kind_name[KINDS] = {"uniform random at one ACT per cycle", "triad", "uniform random",
-                                       "zipf hot pages", "sequential regions"};
+                                       "zipf hot pages", "zipf hot lines", "sequential regions"};
 
 /* lines of one subchannel per cycle, the block's own figures for each generator */
-static const double kind_rate[KINDS] = {1.0, 0.722, 0.711, 0.710, 0.986};
+static const double kind_rate[KINDS] = {1.0, 0.722, 0.711, 0.710, 0.710, 0.986};
 
 static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
 
@@ -128,6 +129,7 @@ typedef struct {
   int line;
   uint64_t triad_page[3][ARRAY_PAGES];
   uint64_t *hot_page;
+  uint64_t hot_line[ZIPF_LINES];
 } generator_t;
 
 typedef struct {
@@ -180,6 +182,7 @@ typedef struct {
   generator_t gen[PORTS];
   double hot_weight[HOT_PAGES];
   double hot_total;
+  double line_weight[ZIPF_LINES];
   uint64_t *frames;
   size_t frame_room;
 } run_t;
@@ -303,6 +306,11 @@ static void generators_init(run_t *run)
     run->hot_weight[k] = total;
   }
   run->hot_total = total;
+  total = 0.0;
+  for (k = 0; k < ZIPF_LINES; k++) {
+    total += 1.0 / (double)(k + 1);
+    run->line_weight[k] = total;
+  }
 
   for (port = 0; port < PORTS; port++) {
     generator_t *gen = &run->gen[port];
@@ -319,6 +327,9 @@ static void generators_init(run_t *run)
     if (run->kind == HOT_PAGES_KIND)
       for (k = 0; k < HOT_PAGES; k++)
         gen->hot_page[k] = hot_frame(run, hot_table, PORTS * HOT_PAGES * 2);
+    if (run->kind == HOT_LINES)
+      for (k = 0; k < ZIPF_LINES; k++)
+        gen->hot_line[k] = rand64() % lh_map_capacity(&run->map);
   }
 }
 
@@ -366,6 +377,24 @@ static uint64_t generate(run_t *run, int port, int *write)
     *write = gen->step % 3 == 2;
     gen->step++;
     return gen->hot_page[low] + rand64() % PAGE_LINES;
+  }
+  case HOT_LINES: {
+    /* 512 lines spread over the whole memory, harmonic weights */
+    double draw = rand_unit() * run->line_weight[ZIPF_LINES - 1];
+    int low = 0;
+    int high = ZIPF_LINES - 1;
+
+    while (low < high) {
+      int middle = (low + high) / 2;
+
+      if (run->line_weight[middle] < draw)
+        low = middle + 1;
+      else
+        high = middle;
+    }
+    *write = gen->step % 3 == 2;
+    gen->step++;
+    return gen->hot_line[low];
   }
   default:
     /* 1 KiB bursts through the port's own 16 MiB */

@@ -199,7 +199,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.6% with metering off, 87.7% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same with 16-line sequential bursts on the benign port | 80% | 51.1% with metering off, 23.9% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
 | the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 73.5% with metering off, 74.8% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
-| benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 72.1% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 1,218, 1,195 and 1,200; uniform random at one ACT per cycle: none, highest S 1,622; sequential 16 MiB regions per port at 97.8%: 2,638 ACTs of one row per window, 561,107 triggers, 64 sub-banks HEAVY (not met) | `make test-lh_rh_benign` |
+| benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 72.1% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 1,218, 1,195 and 1,200; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 131,592 ACTs of one row per window, 1,793 triggers; sequential 16 MiB regions per port at 97.8%: 2,638 ACTs of one row per window, 561,107 triggers, 64 sub-banks HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 98.80% and 98.79%, tracker 100%, ECC 100% in the two subchannels; 0 | `make test-top_pm_idle` |
@@ -359,7 +359,10 @@ with its reason. This release misses these targets:
   sequential generator of `seq_bw`, which reads 16 MiB per port, does not stay
   LIGHT. Every line is a row miss, a row takes about 2,638 ACTs per window
   against T - L = 2,048, and the 64 sub-banks that hold the four regions reach
-  L and enter HEAVY, also at T 8,191 and L 4,095. `top_rh_benign`, which
+  L and enter HEAVY, also at T 8,191 and L 4,095. The Zipf stream over 512
+  hot lines spread over the whole memory triggers too (its hottest row is
+  opened 131,592 times in a window, because the page policy closes it between
+  its reads), although a last-level cache would hold its hot set. `top_rh_benign`, which
   scales T and L to its short window and now keeps one column of each row of
   the triad so that row counts shrink with T, passes with the other three
   generators. The sequential regions are not run at the top level.
