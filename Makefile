@@ -109,9 +109,9 @@ endef
 
 # tracker, mitigation and scheduler RTL at small sizes, and the tracking algorithm model
 # every group runs, and any task that did not pass fails the target
-.PHONY: formal formal-full formal-rh formal-mit formal-sched formal-model formal-model-prove formal-model-sim
+.PHONY: formal formal-full formal-rh formal-mit formal-mit-env formal-sched formal-model formal-model-prove formal-model-sim
 formal:
-	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-model
+	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-mit-env formal-model
 
 # tasks over the CI budget of the formal target, or not yet passing, join this one
 formal-full: formal
@@ -126,6 +126,12 @@ formal-mit: $(addprefix formal-mit-,room serve served gap bound cover)
 
 formal-mit-%:
 	$(call sby_task,lh_mit_formal,$*)
+
+# the row picker and bank timers against the contract that lh_mit_formal assumes
+formal-mit-env: $(addprefix formal-mit-env-,contract cover)
+
+formal-mit-env-%:
+	$(call sby_task,lh_mit_env,$*)
 
 formal-sched: $(addprefix formal-sched-,bound cover)
 
