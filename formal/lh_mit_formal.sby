@@ -14,9 +14,9 @@ serve: depth 16
 served: mode prove
 served: depth 16
 gap: mode prove
-gap: depth 16
+gap: depth 32
 bound: mode prove
-bound: depth 16
+bound: depth 32
 cover: mode cover
 cover: depth 40
 
@@ -40,5 +40,6 @@ memory_map
 
 [files]
 ../rtl/lh_defs.vh
+lh_mit_contract.vh
 ../rtl/lh_mit.v
 lh_mit_formal.sv

@@ -1,4 +1,5 @@
 `include "lh_defs.vh"
+`include "lh_mit_contract.vh"
 
 module lh_mit_formal (
     input wire       clk,
@@ -13,16 +14,18 @@ module lh_mit_formal (
     input wire       act_pick,
     input wire       act_bank,
     input wire [3:0] act_row,
-    input wire [1:0] act_port
+    input wire [1:0] act_port,
+    input wire [1:0] auto_close
 );
 
   localparam BANKS = 2;
   localparam DEPTH = 4;
   localparam ROW_W = 4;
 
-  // longest runs the scheduler model may keep a busy bank open or a closed bank not ready
-  localparam CLOSE = 3;
-  localparam READY = 3;
+  // longest runs the row picker may keep a busy bank open or a closed bank not ready, proved
+  // for lh_sched_row and lh_bank by lh_mit_env
+  localparam CLOSE = `LH_MIT_CLOSE;
+  localparam READY = `LH_MIT_READY;
 
   // mitigation bound with CLOSE for T_WR and T_RAS, READY for T_RP and T_FAW, both for T_RC
   localparam BOUND_BASE = 8 + CLOSE + READY;
@@ -75,11 +78,11 @@ module lh_mit_formal (
   wire row_bank = cmd0_reg[`LH_C_BANK];
   wire [ROW_W-1:0] row_row = cmd0_reg[`LH_C_ROW+:ROW_W];
 
-  // row slot: mitigation first, then a free choice of a precharge, a demand ACT or nothing
+  // row slot: the offer or the PRE of a busy bank, else a precharge, a demand ACT or nothing
   always @* begin
     cmd0_next = {`LH_CMD_W{1'b0}};
     cmd0_mit_next = 1'b0;
-    if (mit_valid) begin
+    if (mit_valid && !pre_pick) begin
       cmd0_next = mit_cmd;
       cmd0_mit_next = 1'b1;
     end else if (pre_pick) begin
@@ -93,7 +96,8 @@ module lh_mit_formal (
   end
 
   always @* begin
-    assume (!(pre_pick && !mit_valid) || open_reg[pre_bank]);
+    assume (!pre_pick || (open_reg[pre_bank] && !((row_act || row_pre) && (row_bank == pre_bank))));
+    assume (!(pre_pick && mit_valid) || bank_busy[pre_bank]);
     assume (!(act_pick && !pre_pick && !mit_valid) || (act_allowed[act_bank] && !bank_hold[act_bank]));
   end
 
@@ -107,9 +111,9 @@ module lh_mit_formal (
     end
   end
 
-  // bank state and readiness
-  reg [2:0] open_wait  [0:BANKS-1];
-  reg [2:0] closed_wait[0:BANKS-1];
+  // bank state and readiness, a bank also closes by an auto-precharge in the column slot
+  reg [4:0] open_wait  [0:BANKS-1];
+  reg [4:0] closed_wait[0:BANKS-1];
 
   genvar gb;
   generate
@@ -120,16 +124,26 @@ module lh_mit_formal (
       always @(posedge clk) begin
         if (!rst_n) begin
           open_reg[gb] <= 1'b0;
-          open_wait[gb] <= 3'd0;
-          closed_wait[gb] <= 3'd0;
+          open_wait[gb] <= 5'd0;
+          closed_wait[gb] <= 5'd0;
         end else begin
-          open_reg[gb] <= (here && row_act) || (open_reg[gb] && !(here && row_pre));
-          open_wait[gb] <= (open_reg[gb] && bank_busy[gb] && !(here && row_pre)) ? open_wait[gb] + 3'd1 : 3'd0;
-          closed_wait[gb] <= (!open_reg[gb] && !row_here && !act_allowed[gb]) ? closed_wait[gb] + 3'd1 : 3'd0;
+          open_reg[gb] <= (here && row_act) || (open_reg[gb] && !(here && row_pre) && !auto_close[gb]);
+          open_wait[gb] <= (open_reg[gb] && bank_busy[gb] && !(here && row_pre)) ? open_wait[gb] + 5'd1 : 5'd0;
+          closed_wait[gb] <= (!open_reg[gb] && !row_here && !act_allowed[gb]) ? closed_wait[gb] + 5'd1 : 5'd0;
         end
       end
 
+      reg allowed_prev;
+      reg allowed_known = 1'b0;
+
+      always @(posedge clk) begin
+        allowed_prev <= act_allowed[gb];
+        allowed_known <= rst_n;
+      end
+
       always @* begin
+        assume (!allowed_known || !allowed_prev || act_allowed[gb] || row_act || row_here);
+        assume (!auto_close[gb] || (open_reg[gb] && !row_here));
         assume (!act_allowed[gb] || (!open_reg[gb] && !row_here));
         assume (open_wait[gb] < CLOSE);
         assume (closed_wait[gb] < READY);
@@ -211,6 +225,34 @@ module lh_mit_formal (
       .ev_stall(ev_stall),
       .idle(idle)
   );
+
+  // what lh_mit_env assumes of lh_mit: an offer is a plain ACT to a ready bank with work, and
+  // work ends only on a closed bank
+  reg [`LH_CMD_W-1:0] offer_fields;
+  reg [BANKS-1:0] busy_prev;
+  reg [BANKS-1:0] open_prev;
+  reg past_valid = 1'b0;
+
+  always @* begin
+    offer_fields = {`LH_CMD_W{1'b0}};
+    offer_fields[`LH_C_OP+:4] = 4'hf;
+    offer_fields[`LH_C_BANK] = 1'b1;
+    offer_fields[`LH_C_ROW+:ROW_W] = {ROW_W{1'b1}};
+  end
+
+  always @(posedge clk) begin
+    busy_prev <= bank_busy;
+    open_prev <= open_reg;
+    past_valid <= rst_n;
+  end
+
+  a_offer_legal :
+  assert property (@(posedge clk) !rst_n || !mit_valid ||
+                   ((mit_cmd[`LH_C_OP+:4] == `LH_OP_ACT) && ((mit_cmd & ~offer_fields) == {`LH_CMD_W{1'b0}}) &&
+                    act_allowed[mit_cmd[`LH_C_BANK]] && bank_busy[mit_cmd[`LH_C_BANK]]));
+
+  a_busy_closed :
+  assert property (@(posedge clk) !past_valid || ((busy_prev & ~bank_busy & open_prev) == {BANKS{1'b0}}));
 
   // request order of the two banks, with bank 1 at the back after reset and after a joint join
   wire [BANKS-1:0] order_join;
@@ -296,17 +338,17 @@ module lh_mit_formal (
       // victims of the trigger's row, clipped to the bank, owed by a new entry or added to the head
       wire [15:0] owed_new = victims_of(row_hist[2], radius);
 
-      reg [9:0] age_reg[0:DEPTH-1];
+      reg [11:0] age_reg[0:DEPTH-1];
       reg [5:0] victims_reg[0:DEPTH-1];
       reg [15:0] owed_reg[0:DEPTH-1];
-      reg [9:0] age_next[0:DEPTH-1];
+      reg [11:0] age_next[0:DEPTH-1];
       reg [5:0] victims_next[0:DEPTH-1];
       reg [15:0] owed_next[0:DEPTH-1];
       integer e;
 
       always @* begin
         for (e = 0; e < DEPTH; e = e + 1) begin
-          age_next[e] = (age_reg[e] == 10'h3ff) ? age_reg[e] : age_reg[e] + 10'd1;
+          age_next[e] = (age_reg[e] == 12'hfff) ? age_reg[e] : age_reg[e] + 12'd1;
           victims_next[e] = victims_reg[e] + {5'd0, mit_act && (victims_reg[e] != 6'h3f)};
           owed_next[e] = owed_reg[e];
           if ((e == 0) && widen) owed_next[e] = owed_next[e] | owed_new;
@@ -326,17 +368,17 @@ module lh_mit_formal (
             owed_reg[e] <= owed_next[e];
           end
           if (push && (count_after == e)) begin
-            age_reg[e] <= 10'd4;
+            age_reg[e] <= 12'd4;
             victims_reg[e] <= {4'd0, served_recent};
             owed_reg[e] <= owed_new;
           end
         end
       end
 
-      wire [9:0] age_head = age_reg[0];
+      wire [11:0] age_head = age_reg[0];
       wire [5:0] victims_head = victims_reg[0];
       wire [15:0] owed_head = owed_reg[0];
-      wire [11:0] bound_head = BOUND_BASE + victims_head * BOUND_VICTIM;
+      wire [13:0] bound_head = BOUND_BASE + victims_head * BOUND_VICTIM;
 
       // nothing is dropped, proved in every task
       a_room :
@@ -403,13 +445,13 @@ module lh_mit_formal (
 `ifdef GAP
       // cycles since the bank's last mitigation ACT, or since a push into its empty queue
       wire head_ready = u_mit.head_ready[gb];
-      reg [4:0] since_reg;
+      reg [6:0] since_reg;
 
       always @(posedge clk) begin
         if (!rst_n || mit_act || (push && (count_after == 3'd0))) begin
-          since_reg <= 5'd0;
-        end else if (since_reg != 5'h1f) begin
-          since_reg <= since_reg + 5'd1;
+          since_reg <= 7'd0;
+        end else if (since_reg != 7'h7f) begin
+          since_reg <= since_reg + 7'd1;
         end
       end
 
@@ -422,22 +464,24 @@ module lh_mit_formal (
 `endif
 
 `ifdef BOUND
-      // every entry retires within the bound, and a pending one is never past it
+      // every entry retires within the bound, and a pending one is never past it. An entry whose
+      // victim count has saturated at 63 is not checked, because its age then outgrows the shadow.
       a_complete_in_bound :
-      assert property (@(posedge clk) !rst_n || !retire || {2'b00, age_head} <= bound_head);
+      assert property (@(posedge clk) !rst_n || !retire || (victims_head == 6'h3f) ||
+                       {2'b00, age_head} <= bound_head);
 
       for (genvar q = 0; q < DEPTH; q = q + 1) begin : g_pending
-        wire [9:0] age = age_reg[q];
+        wire [11:0] age = age_reg[q];
         wire [5:0] victims = victims_reg[q];
-        wire [11:0] bound = BOUND_BASE + (victims + 6'd1) * BOUND_VICTIM;
-        wire [11:0] tracked = 4 + victims * BOUND_VICTIM + since_reg;
+        wire [13:0] bound = BOUND_BASE + (victims + 6'd1) * BOUND_VICTIM;
+        wire [13:0] tracked = 4 + victims * BOUND_VICTIM + since_reg;
 
         a_progress :
-        assert property (@(posedge clk) !rst_n || (q >= count) || {2'b00, age} <= bound);
+        assert property (@(posedge clk) !rst_n || (q >= count) || (victims == 6'h3f) || {2'b00, age} <= bound);
 
         // the age is four, one victim term per mitigation ACT since, and the current gap
         a_age_tracks :
-        assert property (@(posedge clk) !rst_n || (q >= count) || {2'b00, age} <= tracked);
+        assert property (@(posedge clk) !rst_n || (q >= count) || (victims == 6'h3f) || {2'b00, age} <= tracked);
       end
 `endif
 
