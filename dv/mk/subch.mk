@@ -3,7 +3,7 @@ SUBCH_RTL = $(RTLDIR)/lh_subch.v $(wildcard $(RTLDIR)/lh_sched*.v) $(wildcard $(
 	$(RTLDIR)/lh_ref.v $(wildcard $(RTLDIR)/lh_rh*.v) $(RTLDIR)/lh_mit.v $(RTLDIR)/lh_phy.v $(wildcard $(RTLDIR)/lh_ecc*.v) \
 	$(RTLDIR)/lh_scrub.v $(RTLDIR)/lh_ram_1r1w.v $(RTLDIR)/lh_clock_gate.v $(RTLDIR)/lh_sync.v $(RTLDIR)/lh_pm.v
 SUBCH_CHK = $(wildcard dv/chk/lh_sched_chk.sv dv/chk/lh_bank_chk.sv dv/chk/lh_ref_chk.sv \
-	dv/chk/lh_phy_chk.sv dv/chk/lh_ecc_chk.sv dv/chk/lh_mit_chk.sv dv/chk/lh_rh_chk.sv dv/chk/lh_subch_chk.sv \
+	dv/chk/lh_phy_chk.sv dv/chk/lh_ecc_chk.sv dv/chk/lh_mit_chk.sv dv/chk/lh_mit_env_chk.sv dv/chk/lh_bank_timer_chk.sv dv/chk/lh_rh_chk.sv dv/chk/lh_subch_chk.sv \
 	dv/chk/lh_pm_chk.sv dv/chk/lh_gate_chk.sv dv/chk/lh_sched_pick_chk.sv dv/chk/lh_sched_starve_chk.sv \
 	dv/chk/lh_subch_cover.sv)
 SUBCH_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_ecc.c dv/tb/lh_ddr5_pkg.sv dv/tb/lh_ddr5_model.sv \
