@@ -16,7 +16,7 @@ served: depth 16
 gap: mode prove
 gap: depth 32
 bound: mode prove
-bound: depth 32
+bound: depth 16
 cover: mode cover
 cover: depth 40
 

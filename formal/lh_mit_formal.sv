@@ -455,11 +455,20 @@ module lh_mit_formal (
         end
       end
 
+`ifdef BOUND
+      // proved by the gap task, taken as given here so that the bound closes at a smaller depth
+      m_victim_gap :
+      assume property (@(posedge clk) !rst_n || (count == 3'd0) || since_reg < GAP_VICTIM);
+
+      m_retire_gap :
+      assume property (@(posedge clk) !rst_n || (count == 3'd0) || head_ready || since_reg < GAP_RETIRE);
+`else
       a_victim_gap :
       assert property (@(posedge clk) !rst_n || (count == 3'd0) || since_reg < GAP_VICTIM);
 
       a_retire_gap :
       assert property (@(posedge clk) !rst_n || (count == 3'd0) || head_ready || since_reg < GAP_RETIRE);
+`endif
 
 `endif
 
