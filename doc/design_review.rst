@@ -150,7 +150,10 @@ specification. A test marked failing is in the known-issues list.
        from the request order, charges one ``T_FAW`` per four of them, and
        charges a PRE for every bank that passes. The arbitration is
        unchanged.
-     - ``subch_mit_faw11``, ``subch_mit_faw16``
+     - ``subch_mit_faw11``, ``subch_mit_faw16``; ``make formal`` tasks
+       ``lh_mit_env contract`` and ``lh_mit_formal bound``, which prove the
+       bound with the RTL of the row picker and bank timers for two banks with
+       mitigation work at ``T_FAW`` 10 only, so not the case of this row
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The

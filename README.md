@@ -106,7 +106,7 @@ make lint test elab coverage formal mutants
 | `make test` | every unit, subchannel and top-level test, both builds; `make test-NAME` runs one | yes |
 | `make elab` | Yosys elaboration of both builds | yes |
 | `make coverage` | merges the coverage data that `make test` left and reports it | yes |
-| `make formal` | the SymbiYosys tasks of `lh_rh` and `lh_mit` and the Verilator check of the algorithm model | yes |
+| `make formal` | the SymbiYosys tasks of `lh_rh`, of `lh_mit` and of its row picker contract, and the Verilator check of the algorithm model | yes |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/units.txt` | yes |
 | `make formal-full` | `make formal` and the scheduler's starvation tasks, which do not pass yet | no |
 | `make model` | the Murphi models of the ordering rules and the tracker pipeline (needs rumur) | no |
@@ -200,7 +200,7 @@ traffic (`make test-top_reduced_rand_bw`).
 | line coverage of the shipped RTL, both builds, whole suite | 90% | 98.8% (2,785 of 2,819 points) | `make coverage` |
 | branch coverage, the same | 90% | 98.5% (1,164 of 1,182) | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 10 of 10 pass, about 2 minutes | `make formal` |
+| formal tasks of `make formal` | every task decided and passing | 12 of 12 pass, 160 s in all | `make formal` |
 | scheduler starvation, bounded search at two-entry queues, depth 30 | passes | fails at step 18 (a wait of 17 against the harness bound of 16) | `make formal-sched` (in `make formal-full`) |
 | mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
 | `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
@@ -212,19 +212,28 @@ points, which is not understood yet. The subchannel modules with the fewest
 are `lh_subch` (91.5% of lines, 81.8% of branches) and `lh_phy` (89.6%,
 85.7%).
 
-`make formal` proves `lh_mit` at two banks and 16 rows, under a model of the
-row picker and bank timers, by k-induction at depth 10 or 16: no trigger is
-dropped, a retiring entry has activated every victim of its trigger, every
-entry retires within the model's bound, and the offer follows the request
-order. It proves `lh_rh` at a 4-entry table, 16 rows per sub-bank and a
+`make formal` proves `lh_mit` at two banks and 16 rows by k-induction at
+depth 10 to 32: no trigger is dropped, a retiring entry has activated every
+victim of its trigger, every entry retires within the proof's bound, and the
+offer follows the request order. The proof assumes a contract of the row
+picker and bank timers (how an offer reaches the issue register, when a
+bank opens and closes, and how long a bank with mitigation work stays open
+or a closed bank waits for its ACT timing). `formal/lh_mit_env.sv` proves
+that contract for the RTL of `lh_sched_row` and `lh_bank` of the reduced
+build at queues of two entries, one timing set and two banks with
+mitigation work, without refresh or power commands. Together the two proofs
+give the mitigation bound at that configuration, 24 + 46 · V cycles against
+B_MIT of 17 + 120 · V. It proves `lh_rh` at a 4-entry table, 16 rows per sub-bank and a
 threshold of 8, on two and on four sub-banks, by k-induction at depth 8: in
 LIGHT and OVERLAP no row reaches T ACTs since its last count trigger or
 boundary, and in LIGHT none reaches 2T over two windows, with the mode taken
 from the harness's own model of the watched sub-bank. It also proves the
 algorithm model in `formal/lh_rh_seq.v`. Each property of these proofs has a
 concurrent twin in a bound checker that every subchannel and top-level test
-runs (`lh_mit_chk`, `lh_rh_chk`), except two that are stated in the proof's
-model of the row picker.
+runs (`lh_mit_chk`, `lh_mit_env_chk`, `lh_bank_timer_chk`, `lh_rh_chk`),
+except `a_age_tracks` of `lh_mit`, which is stated in the proof's own victim
+term, and `a_row_kind` of the contract, which excludes the refresh and power
+commands of the full design.
 
 ### Synthesis
 
@@ -345,16 +354,18 @@ with its reason. This release misses these targets:
 
 Other weaknesses:
 
-- The mitigation bound is argued, not proved with the real arbitration. It
-  now charges one `T_FAW` per four ACTs that rank timing lets pass and a PRE
-  for every pass, which fixes the long-`T_FAW` case but makes it loose (at
-  `T_FAW` 64 and 16 banks the victim term is 1,315 cycles against about 256
-  expected). `subch_mit_faw11` and `subch_mit_faw16` pass under it, with at
-  most 8 banks holding mitigation work at once in the 16-bank case. The
-  top-level scoreboard of the tracker modes still checks the earlier, tighter
-  terms and passes.
-- The `lh_mit` proof uses a model of the row picker and bank timers, not the
-  RTL of `lh_sched` and `lh_bank`.
+- The mitigation bound is proved with the real row picker and bank timers
+  only at the configuration of `make formal-mit-env` (two banks with
+  mitigation work in one bank group, one timing set, no refresh or power
+  commands, the queues and column picker replaced by the rules they must
+  keep). Beyond it, and for the refresh cost R, it is argued. It charges one
+  `T_FAW` per four ACTs that rank timing lets pass and a PRE for every pass,
+  which fixes the long-`T_FAW` case but makes it loose (at `T_FAW` 64 and 16
+  banks the victim term is 1,315 cycles against about 256 expected).
+  `subch_mit_faw11` and `subch_mit_faw16` pass under it, with at most 8
+  banks holding mitigation work at once in the 16-bank case. The top-level
+  scoreboard of the tracker modes still checks the earlier, tighter terms and
+  passes.
 - At `T_RC` 3 the block spaces ACTs to one bank four cycles apart or more,
   although the timing rules allow three; `top_rh_back_to_back` now runs
   `T_RC` 4, where it sees pairs exactly `T_RC` apart with other sub-banks in
