@@ -15,7 +15,8 @@ module lh_mit_formal (
     input wire       act_bank,
     input wire [3:0] act_row,
     input wire [1:0] act_port,
-    input wire [1:0] auto_close
+    input wire [1:0] auto_close,
+    input wire       other_pick
 );
 
   localparam BANKS = 2;
@@ -101,13 +102,19 @@ module lh_mit_formal (
     assume (!(act_pick && !pre_pick && !mit_valid) || (act_allowed[act_bank] && !bank_hold[act_bank]));
   end
 
+  // a demand ACT to a bank outside the model takes the row slot and is invisible to lh_mit, but
+  // like every ACT it can end the ACT timing of the model's banks
+  reg other_act_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      cmd0_reg     <= {`LH_CMD_W{1'b0}};
-      cmd0_mit_reg <= 1'b0;
+      cmd0_reg      <= {`LH_CMD_W{1'b0}};
+      cmd0_mit_reg  <= 1'b0;
+      other_act_reg <= 1'b0;
     end else begin
-      cmd0_reg     <= cmd0_next;
-      cmd0_mit_reg <= cmd0_mit_next;
+      cmd0_reg      <= cmd0_next;
+      cmd0_mit_reg  <= cmd0_mit_next;
+      other_act_reg <= other_pick && !mit_valid && !pre_pick && !act_pick;
     end
   end
 
@@ -142,7 +149,7 @@ module lh_mit_formal (
       end
 
       always @* begin
-        assume (!allowed_known || !allowed_prev || act_allowed[gb] || row_act || row_here);
+        assume (!allowed_known || !allowed_prev || act_allowed[gb] || row_act || other_act_reg || row_here);
         assume (!auto_close[gb] || (open_reg[gb] && !row_here));
         assume (!act_allowed[gb] || (!open_reg[gb] && !row_here));
         assume (open_wait[gb] < CLOSE);
