@@ -233,7 +233,9 @@ concurrent twin in a bound checker that every subchannel and top-level test
 runs (`lh_mit_chk`, `lh_mit_env_chk`, `lh_bank_timer_chk`, `lh_rh_chk`),
 except `a_age_tracks` of `lh_mit`, which is stated in the proof's own victim
 term, and `a_row_kind` of the contract, which excludes the refresh and power
-commands of the full design.
+commands of the full design. The twins in `lh_mit_env_chk` and
+`lh_bank_timer_chk` have been run in the 22 subchannel tests and in
+`top_rh_single`, and pass there.
 
 ### Synthesis
 
