@@ -235,7 +235,7 @@ except `a_age_tracks` of `lh_mit`, which is stated in the proof's own victim
 term, and `a_row_kind` of the contract, which excludes the refresh and power
 commands of the full design. The twins in `lh_mit_env_chk` and
 `lh_bank_timer_chk` have been run in the 22 subchannel tests and in
-`top_rh_single`, and pass there.
+`top_rh_single` and `top_rh_double`, and pass there.
 
 ### Synthesis
 
