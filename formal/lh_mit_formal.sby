@@ -14,7 +14,7 @@ serve: depth 16
 served: mode prove
 served: depth 16
 gap: mode prove
-gap: depth 16
+gap: depth 32
 bound: mode prove
 bound: depth 16
 cover: mode cover
@@ -40,5 +40,6 @@ memory_map
 
 [files]
 ../rtl/lh_defs.vh
+lh_mit_contract.vh
 ../rtl/lh_mit.v
 lh_mit_formal.sv
