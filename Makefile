@@ -34,7 +34,7 @@ define vtest
 TESTS += $(1)
 $(BUILD)/$(1)/V$(2): $(3) $(RTLDIR)/lh_defs.vh
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VFLAGS) $(5) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3) \
+	@scripts/timed.sh $(BUILD)/times/build.$(1) $(VERILATOR) $(VFLAGS) $(5) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3) \
 		> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/V$(2)
@@ -49,7 +49,9 @@ all: lint test elab
 test:
 	@rm -f $(BUILD)/results/*
 	@mkdir -p $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)); \
+	@start=$$(date +%s); \
+		$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)); \
+		echo "make test: $$(( $$(date +%s) - start )) s"; \
 		scripts/summarize.sh $(BUILD)/results $(XFAIL_FILE) $(TESTS)
 
 # merges the data files that make test left and reports, it builds and runs nothing

@@ -15,7 +15,8 @@ case $(basename "$bin") in
 esac
 
 # RUN_LIMIT (seconds) raises the limit for the long tracker runs of dv/mk/top.mk
-timeout ${RUN_LIMIT:-900} "$bin" "$@" "${cov[@]}" > "$out" 2>&1
+"$(dirname "$0")/timed.sh" "${BUILD:-build}/times/run.$name" \
+  timeout ${RUN_LIMIT:-900} "$bin" "$@" "${cov[@]}" > "$out" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$out" && ! grep -q "^TEST FAILED" "$out"; then
   echo PASS > ${BUILD:-build}/results/$name
