@@ -46,13 +46,28 @@ include $(sort $(wildcard dv/mk/*.mk))
 .PHONY: all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth pnr coverage
 all: lint test elab
 
+# The top-level tests and the unit tests go to two makes that share the job slots. One make
+# waits for a free slot at the goal it has reached, so from a single list the top-level runs
+# would start only once every unit build had been started.
+TOP_TESTS = $(filter top_%,$(TESTS))
+UNIT_TESTS = $(filter-out top_%,$(TESTS))
+
+.PHONY: tests-top tests-unit
 test:
-	@rm -f $(BUILD)/results/*
+	@rm -f $(BUILD)/results/* $(BUILD)/units.done
 	@mkdir -p $(BUILD)/results
 	@start=$$(date +%s); \
-		$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)); \
+		$(MAKE) --no-print-directory -k -j $(JOBS) tests-top tests-unit; \
 		echo "make test: $$(( $$(date +%s) - start )) s"; \
 		scripts/summarize.sh $(BUILD)/results $(XFAIL_FILE) $(TESTS)
+
+tests-top:
+	@$(if $(TOP_TESTS),$(MAKE) --no-print-directory -k $(addprefix test-,$(TOP_TESTS)))
+
+# units.done tells .ci/run that the mutant stage can take its baselines from the results
+tests-unit:
+	@$(if $(UNIT_TESTS),$(MAKE) --no-print-directory -k $(addprefix test-,$(UNIT_TESTS));) \
+		touch $(BUILD)/units.done
 
 # merges the data files that make test left and reports, it builds and runs nothing
 # tests without rtl write no data

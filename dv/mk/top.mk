@@ -76,8 +76,8 @@ $(foreach k,seq random zipf,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),t
 	+mode=rh_benign_acts_$(k) +acts_file=$(BUILD)/top_rh_benign_acts_$(k)/acts.txt)))
 
 # the two top-level builds take longest, so make test starts them first, and once they are
-# built the modes that simulate longest
-TOP_FIRST := top_smoke top_reduced $(addprefix top_,$(TOP_RH_MODES)) top_pm_attack top_reduced_pm_attack \
-	top_pm_idle top_pm_idle_regs $(addprefix top_rh_benign_acts_,seq random zipf)
-TESTS := $(filter $(TOP_FIRST),$(TESTS)) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
+# built the modes that simulate longest, the 640,000-cycle runs ahead of the others
+TOP_FIRST := top_smoke top_reduced $(addprefix top_rh_benign_acts_,seq random zipf) $(addprefix top_,$(TOP_RH_MODES)) \
+	top_pm_attack top_reduced_pm_attack top_pm_idle top_pm_idle_regs
+TESTS := $(foreach test,$(TOP_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
 	$(filter-out top_%,$(TESTS))
