@@ -109,12 +109,15 @@ that slang rejects (an out-of-range select, for example) does not build, even
 where Verilator would accept it with a warning. It first builds and runs each
 named test on the unchanged RTL, or takes the test's result from
 ``build/results`` when the RTL folder has no uncommitted change, as in CI,
-where ``make test`` runs first. A row whose test fails there is reported
+where ``.ci/run`` starts the rows once every unit test of ``make test`` has its
+result. A row whose test fails there is reported
 ``BASEFAIL``, because a kill would then mean nothing. ``scripts/mutants.sh one
 ID`` runs a single row and reuses the baselines already in
 ``build/mutants/base``. Rows run two at a time (``MUTANT_JOBS``, three under
 ``make mutants``), and a simulation that runs past ``MUTANT_TIMEOUT`` seconds
-(300) is stopped.
+(300) is stopped. ``.ci/run`` sets 900, because there the rows run at low
+priority beside the top-level runs and a simulation can wait minutes for a
+core.
 
 ==========  ============================================================  ========
 result      meaning                                                       CI
