@@ -94,11 +94,17 @@ reset.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices, GCC, Perl and Python 3. The test command, which CI runs, is:
+Yices, GCC, Perl and Python 3. CI runs `.ci/run`, which makes the targets
 
 ```
 make lint test elab coverage formal mutants
 ```
+
+with their stages overlapped. Lint and elaboration start beside `make test`,
+the mutant rows start at low priority once every unit test has its result, and
+coverage and the proofs follow the tests. The stage logs and times are placed
+in `build/ci`, and `make test` lists its longest builds and runs from
+`build/times`.
 
 | target | what it does | in CI |
 |---|---|---|
@@ -203,7 +209,7 @@ traffic (`make test-top_reduced_rand_bw`).
 | formal tasks of `make formal` | every task decided and passing | 10 of 10 pass, about 2 minutes | `make formal` |
 | scheduler starvation, bounded search at two-entry queues, depth 30 | passes | fails at step 18 (a wait of 17 against the harness bound of 16) | `make formal-sched` (in `make formal-full`) |
 | mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
-| `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
+| `.ci/run` on a clean checkout, 8 cores | about 30 minutes | not measured with the overlapped stages (see the known issues); the run before them took 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up (not met) | `.ci/run` |
 
 Coverage counts Verilator's line points of every module in `rtl/lh_top.f`,
 and as branches the `?:` and if/else arms together with every arm of an
@@ -376,11 +382,17 @@ Other weaknesses:
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
 - `.ci/run` took 47 minutes on the 8-core machine, over the half hour aimed
-  at. The test stage ends with `top_rh_benign`, a known issue that runs into
-  the 900-second limit, and the three runs of `top_rh_benign_acts_*`, which
-  simulate 640,000 cycles each with coverage on. The run above shared the
-  machine with synthesis and layout, and its mutant stage stopped when the
-  build disk filled up, so that stage was run again alone on the same tree.
+  at, before its stages were overlapped. That run shared the machine with
+  synthesis and layout, and its mutant stage stopped when the build disk filled
+  up, so that stage was run again alone on the same tree. The overlapped
+  `.ci/run` has not been timed on a whole run. With `JOBS=2` on the shared
+  machine, short of memory, its `top_smoke` build alone took 48 minutes (656
+  CPU seconds), so that run was stopped. Lint and `make test` took 141
+  minutes of user CPU time in an earlier CI run of 38 minutes, so that run kept
+  about half of the 8 cores busy, and on 8 cores those two stages need at least
+  18 minutes. The longest chain is the `top_smoke` build (about 150 seconds of
+  serial verilation and 520 CPU seconds of C++ compile) followed by a
+  640,000-cycle run.
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
