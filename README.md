@@ -385,14 +385,18 @@ Other weaknesses:
   at, before its stages were overlapped. That run shared the machine with
   synthesis and layout, and its mutant stage stopped when the build disk filled
   up, so that stage was run again alone on the same tree. The overlapped
-  `.ci/run` has not been timed on a whole run. With `JOBS=2` on the shared
-  machine, short of memory, its `top_smoke` build alone took 48 minutes (656
-  CPU seconds), so that run was stopped. Lint and `make test` took 141
+  `.ci/run` has not been timed on a whole run. A run with `JOBS=2` on the
+  shared machine, short of memory, was stopped after 98 minutes, when its
+  `top_smoke` build alone had taken 48 minutes (656 seconds of user CPU time).
+  By then its 70 unit tests and `top_rh_benign_acts_seq` had the same results
+  as before (only `lh_rh_benign` failed, as listed), and 11 mutant rows were
+  killed with none surviving. Lint and `make test` took 141
   minutes of user CPU time in an earlier CI run of 38 minutes, so that run kept
   about half of the 8 cores busy, and on 8 cores those two stages need at least
   18 minutes. The longest chain is the `top_smoke` build (about 150 seconds of
   serial verilation and 520 CPU seconds of C++ compile) followed by a
-  640,000-cycle run.
+  640,000-cycle run, of which `make test-top_rh_benign_acts_seq` took 1,036
+  CPU seconds in the stopped run.
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
