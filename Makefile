@@ -43,7 +43,7 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth pnr coverage
+.PHONY: ci all lint lint-verilator lint-slang lint-tiles synth-unit test elab model mutants clean synth pnr coverage
 all: lint test elab
 
 # The top-level tests and the unit tests go to two makes that share the job slots. One make
@@ -210,6 +210,10 @@ pnr:
 		python3 syn/pnr_report.py $(BUILD) $(PNR_UNITS) || status=1; \
 		exit $$status; \
 	fi
+
+# the CI command: lint, test, elab, coverage, formal and mutants with their stages overlapped
+ci:
+	scripts/ci.sh
 
 mutants:
 	MUTANT_JOBS=$(or $(MUTANT_JOBS),3) scripts/mutants.sh ci

@@ -1,0 +1,56 @@
+#!/bin/bash
+# make ci: the targets of make lint test elab coverage formal mutants, overlapped
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+# The stages of make lint test elab coverage formal mutants overlap. Lint and elaboration
+# need no results and start at once at normal priority, so that they finish and free their
+# few GB before the top-level C++ compile. The mutant rows start once every unit test has
+# its result and run at low priority beside the top-level runs of make test, so their run
+# limit is raised from 300 to 900 seconds, because a niced run can wait minutes for a core.
+export MUTANT_JOBS=${MUTANT_JOBS:-4}
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
+logs=build/ci
+rm -rf "$logs" build/units.done
+mkdir -p "$logs"
+start=$(date +%s)
+declare -A pids
+
+stage() {
+  local name=$1
+  shift
+  {
+    local begin=$(date +%s) status=0
+    "$@" > "$logs/$name.log" 2>&1 || status=$?
+    echo "$name: $(( $(date +%s) - begin )) s, from $(( begin - start )) s, exit $status" > "$logs/$name.time"
+    exit $status
+  } &
+  pids[$name]=$!
+}
+
+stage lint make lint
+stage elab make elab
+
+# make test prints to the console, the other stages to their logs
+status=0
+make test &
+test_pid=$!
+while [ ! -f build/units.done ] && kill -0 $test_pid 2> /dev/null; do
+  sleep 10
+done
+stage mutants nice -n 10 make mutants
+wait $test_pid || status=1
+echo "make test: done at $(( $(date +%s) - start )) s"
+
+stage coverage make coverage
+stage formal make formal
+
+# every stage is reported in the order of the target list, any failure fails the run
+for name in lint elab coverage formal mutants; do
+  wait "${pids[$name]}" || status=1
+  echo "==== $name"
+  cat "$logs/$name.log"
+  cat "$logs/$name.time"
+done
+echo ".ci/run: $(( $(date +%s) - start )) s, exit $status"
+exit $status

@@ -94,13 +94,15 @@ reset.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices, GCC, Perl and Python 3. CI runs `.ci/run`, which makes the targets
+Yices, GCC, Perl and Python 3. The test command, which CI runs from
+`.ci/run`, is:
 
 ```
-make lint test elab coverage formal mutants
+make ci
 ```
 
-with their stages overlapped. Lint and elaboration start beside `make test`,
+It makes the targets `lint test elab coverage formal mutants` of the table
+below with their stages overlapped (`scripts/ci.sh`). Lint and elaboration start beside `make test`,
 the mutant rows start at low priority once every unit test has its result, and
 coverage and the proofs follow the tests. The stage logs and times are placed
 in `build/ci`, and `make test` lists its longest builds and runs from
