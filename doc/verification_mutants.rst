@@ -236,10 +236,12 @@ lines sit in ``rtl/lh_ecc*.v`` and stay in ``lh_ecc``.
 Results
 -------
 
-The table holds 44 rows, m001 to m049, of which m002, m004, m006, m025 and
-m032 have left it, 22 in control and 22 in data logic. Two rows are waived and
-three are retired, so 39 rows are live, and every live row is killed. Every
-unit is listed in ``units.txt``, so all 39 live rows run in CI.
+The table holds 46 rows, m001 to m051, of which m002, m004, m006, m025 and
+m032 have left it, 23 in control and 23 in data logic. Two rows are waived and
+three are retired, so 41 rows are live, and every live row is killed. Every
+unit is listed in ``units.txt``, so all 41 live rows run in CI. m050 (lh_bank)
+and m051 (lh_rh) were drawn last, one on each unit of a waived row, so that
+the waivers of m016 and m030 leave those units their earlier live count.
 
 ==========  ====  ====  ======  ======  ================  ===
 unit        rows  live  killed  waived  retired           CI
@@ -252,13 +254,13 @@ lh_ecc      4     4     4                                 yes
 lh_axi      5     5     5                                 yes
 lh_ref      2     2     2                                 yes
 lh_phy      2     2     2                                 yes
-lh_bank     4     3     3       m016                      yes
-lh_rh       5     4     4       m030                      yes
+lh_bank     5     4     4       m016                      yes
+lh_rh       6     5     5       m030                      yes
 lh_pm       2     2     2                                 yes
 lh_scrub    2     2     2                                 yes
 lh_sched    6     4     4               m026, m041        yes
 lh_mit      4     3     3               m034              yes
-total       44    39    39      2       3
+total       46    41    41      2       3
 ==========  ====  ====  ======  ======  ================  ===
 
 Five rows are equivalent mutants. The requirements allow two of them to be
@@ -352,6 +354,10 @@ m048   lh_csr_ras  data     KILLED      ``lh_csr``, PSLVERR on reads of mapped
                                         registers
 m049   lh_sched    data     KILLED      ``subch_closed_writes``, writes not
                                         drained in 2,000 cycles
+m050   lh_bank     control  KILLED      ``subch_closes``, inverted reset of the
+                                        bank state
+m051   lh_rh       data     KILLED      ``lh_rh_random``, trigger fields not at
+                                        their reset values in reset
 =====  ==========  =======  ==========  ==================================================
 
 m016 turns ``RANKS > 1`` into ``RANKS >= 1`` in the local parameter

@@ -247,6 +247,9 @@ module tb_lh_rh;
           {trig_valid, ev_parity_err, ev_to_light, ev_heavy_window, ev_to_heavy} !== '0)
         fail($sformatf("trig_valid %b, events %b in reset", trig_valid,
                        {ev_parity_err, ev_to_light, ev_heavy_window, ev_to_heavy}));
+      if (reset_steps > 0 && {trig_bank, trig_row, trig_widen, trig_sample, trig_port} !== '0)
+        fail($sformatf("trigger bank %0d row %h widen %b sample %b port %0d in reset", trig_bank,
+                       trig_row, trig_widen, trig_sample, trig_port));
       reset_steps++;
       return;
     end
