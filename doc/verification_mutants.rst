@@ -354,8 +354,8 @@ m048   lh_csr_ras  data     KILLED      ``lh_csr``, PSLVERR on reads of mapped
                                         registers
 m049   lh_sched    data     KILLED      ``subch_closed_writes``, writes not
                                         drained in 2,000 cycles
-m050   lh_bank     control  KILLED      ``subch_closes``, inverted reset of the
-                                        bank state
+m050   lh_bank     control  KILLED      ``subch_closes``, ``a_allowed_kept`` of
+                                        ``lh_mit_env_chk``
 m051   lh_rh       data     KILLED      ``lh_rh_random``, trigger fields not at
                                         their reset values in reset
 =====  ==========  =======  ==========  ==================================================
