@@ -25,12 +25,14 @@ module lh_sched_arb #(
   integer p;
   integer q;
 
-  // aged heads first, then the highest class, then round robin from the port after the last grant
+  // aged heads first, then the highest class, then round robin from the port after the last grant.
+  // Aged heads take no class, because higher classes that keep re-aging would otherwise pass a
+  // low-class aged head forever.
   // the order between every two ports is settled from the classes and registers alone, so that
   // the late blocked bits pass through one AND-OR level to the grant
   always @* begin
     for (p = 0; p < PORTS; p = p + 1) begin
-      key[p*3+:3] = {aged_reg[p], request_class[p*2+:2]};
+      key[p*3+:3] = aged_reg[p] ? 3'b100 : {1'b0, request_class[p*2+:2]};
       turn[p*2+:2] = p[1:0] - last_reg - 2'd1;
     end
 
