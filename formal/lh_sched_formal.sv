@@ -39,6 +39,7 @@ module lh_sched_formal (
   localparam [5:0] PORT_CAP_WR = 6'd2;
   localparam [15:0] IDLE_CLOSE = 16'd2;
   localparam PORTS_USED = 2;
+  localparam AGED_ROW_CAS = 4;
 
   // cycles after its last command within which the model must make a bank ready
   localparam [3:0] T_READY = 4'd2;
@@ -557,10 +558,11 @@ module lh_sched_formal (
   wire [`LH_A_W-1:0] take_addr = u_sched.rq_cas_addr;
   wire other_take = u_sched.rq_take && !(u_sched.rq_cas_port == watch_port && u_sched.rq_cas_slot == 5'd31) &&
       take_addr[`LH_A_RANK] == watch_rank;
+  wire watch_act = row_act && row_ours && row_rank == watch_rank;
   reg [2:0] watch_bypassed;
 
   always @(posedge clk) begin
-    if (!rst_n || !watch_miss) begin
+    if (!rst_n || !watch_miss || watch_act) begin
       watch_bypassed <= 3'd0;
     end else if (other_take && watch_bypassed != 3'd7) begin
       watch_bypassed <= watch_bypassed + 3'd1;
@@ -584,10 +586,11 @@ module lh_sched_formal (
 `endif
 
 `ifdef BYPASS
-  // at most every other entry of the two queues is served before an aged entry, and only
-  // bank 0 of each rank is addressed, so the rank names the bank
+  // an open row takes at most AGED_ROW_CAS column commands, and one already picked, while an
+  // aged miss waits at its bank, and only bank 0 of each rank is addressed, so the rank names
+  // the bank
   always @* begin
-    if (rst_n) assert (watch_bypassed <= ENTRIES - 1);
+    if (rst_n) assert (watch_bypassed <= AGED_ROW_CAS + 1);
   end
 `endif
 

@@ -74,6 +74,14 @@ module lh_sched_row #(
   localparam ENTRIES = RQ_DEPTH + WQ_DEPTH;
   localparam [1:0] POLICY_OPEN = 2'd1;
   localparam COUNT_W = `LH_RQ_IDX_W + 2;
+  localparam AGED_CAS_W = 5;
+
+  // the formal build takes a shorter run to keep its traces short
+`ifdef LH_AGED_ROW_CAS
+  localparam [AGED_CAS_W-1:0] AGED_ROW_CAS = `LH_AGED_ROW_CAS;
+`else
+  localparam [AGED_CAS_W-1:0] AGED_ROW_CAS = 16;
+`endif
 
   // issue register decode
   wire [3:0] row_op = cmd0[`LH_C_OP+:4];
@@ -182,6 +190,7 @@ module lh_sched_row #(
 
   // every queued entry is a hit or a miss of one of the two kinds
   wire [BANKS-1:0] work_reg = hit_rd_reg | hit_wr_reg | miss_rd_reg | miss_wr_reg;
+  wire [BANKS-1:0] aged_miss_reg = aged_miss_rd_reg | aged_miss_wr_reg;
 
   // refresh targets
   reg [BANKS-1:0] ref_block;
@@ -224,6 +233,7 @@ module lh_sched_row #(
   reg [BANKS-1:0] clear_close;
   reg [BANKS-1:0] row_to_bank;
   reg [BANKS-1:0] col_to_bank;
+  reg [BANKS-1:0] aged_stop_reg;
 
   always @* begin
     for (b = 0; b < BANKS; b = b + 1) begin
@@ -233,8 +243,11 @@ module lh_sched_row #(
       // only entries that can issue in the current mode ask for a close, and not while the row
       // still has hits of either mode. An aged miss waits only for aged hits of either mode, so
       // that two aged rows of one bank cannot close each other across a mode change.
+      // Aged hits alone would hold the row without limit. Once the open row has taken AGED_ROW_CAS
+      // column commands while an aged miss of either queue waits, the bank takes no more, and it
+      // is closed in the mode of a waiting aged miss, so that the ACT goes to that mode.
       conflict_close[b] = ~hit_rd_reg[b] & ~hit_wr_reg[b] & (write_mode ? miss_wr_reg[b] : miss_rd_reg[b]) |
-          ~aged_hit_reg[b] & (write_mode ? aged_miss_wr_reg[b] : aged_miss_rd_reg[b]);
+          (~aged_hit_reg[b] | aged_stop_reg[b]) & (write_mode ? aged_miss_wr_reg[b] : aged_miss_rd_reg[b]);
 
       // the idle timer also runs while the other mode holds the bus, so it leaves a row alone
       // while hits to it are queued, unless a miss of the current mode waits behind hits of the
@@ -355,6 +368,21 @@ module lh_sched_row #(
         hit_count_reg[b] <= {COUNT_W{1'b0}};
       end else begin
         hit_count_reg[b] <= hit_count_next[b];
+      end
+    end
+  end
+
+  // column commands to a row that an aged miss waits behind
+  reg [AGED_CAS_W-1:0] aged_cas_reg[0:BANKS-1];
+
+  always @(posedge clk) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (!rst_n || !bank_open[b] || count_clear[b] || !aged_miss_reg[b]) begin
+        aged_cas_reg[b] <= {AGED_CAS_W{1'b0}};
+        aged_stop_reg[b] <= 1'b0;
+      end else if (col_cas && col_to_bank[b] && !aged_stop_reg[b]) begin
+        aged_cas_reg[b] <= aged_cas_reg[b] + {{(AGED_CAS_W - 1) {1'b0}}, 1'b1};
+        aged_stop_reg[b] <= (aged_cas_reg[b] == AGED_ROW_CAS - 5'd1);
       end
     end
   end
@@ -511,7 +539,7 @@ module lh_sched_row #(
     end
   endgenerate
 
-  assign closing = closing_reg | mit_close;
+  assign closing = closing_reg | mit_close | aged_stop_reg;
   assign rank_closing = rank_closing_reg;
   assign act_allowed = act_ok & ~ref_block & {BANKS{run}};
   assign bank_work = work_reg;
