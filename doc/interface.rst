@@ -373,7 +373,18 @@ commands are picked. Neither choice starves a lower class: a request that waits
 at the head of its port's queue for ``INS_AGE_CAP`` cycles is inserted next
 (a waiting patrol scrub request of the subchannel still goes first), and an
 entry that waits in a subchannel queue for ``AGE_CAP`` cycles is issued ahead
-of every younger entry.
+of every younger entry. Ports whose heads are past ``INS_AGE_CAP`` rank equal
+and are granted in round robin, whatever their class.
+
+A miss past ``AGE_CAP`` must not wait behind row hits without limit, because
+aged hits of either queue would otherwise keep its bank open. Once an aged miss
+of either queue waits at a bank, the open row of that bank takes at most 16
+further column commands (``AGED_ROW_CAS`` in the row picker) and one more that
+was picked when the limit was reached. The bank then takes no column command
+until it is closed, and it is closed in the mode (read or write) of a waiting
+aged miss, so the next ACT of the bank goes to the oldest aged miss of that
+queue. While no miss at the bank is past ``AGE_CAP``, this rule does not act
+and open rows are kept for their hits as before.
 
 Each port may hold at most ``PORT_CAP.RD`` entries of a subchannel's read queue
 and ``PORT_CAP.WR`` entries of its write queue. A port may also hold at most
@@ -427,7 +438,7 @@ the registers as programmed:
 
    S = 5 T_RC + T_RCD + T_WR + T_RTP + T_RTW + T_WTR_L + T_RANK + T_FAW
        + T_CCD_L + 2 RANK_RUN + 34
-   Q = AGE_CAP + (64 + 32) S
+   Q = AGE_CAP + (64 + 32) (AGED_ROW_CAS + 2) S
    A = 5 (INS_AGE_CAP + Q) for a read, INS_AGE_CAP + Q for a write
    X = T_CSL + T_CPDED + T_XS + T_XS_DLL + T_XP
    R = 4 (T_RFCSB + T_RP + T_RAS) with same-bank refresh, else T_RFC1 + T_RP + T_RAS
@@ -439,7 +450,9 @@ The terms are derived as follows.
 * Q bounds the time from insertion to the column command. The entry passes
   ``AGE_CAP`` after that many cycles, and from then on no younger entry of its
   queue is picked ahead of it. At most every other entry of the two queues
-  (64 reads and 32 writes) is served before it, and S covers one of them: a
+  (64 reads and 32 writes) takes an ACT of its bank before it, and each of those
+  rows, like its own, takes at most ``AGED_ROW_CAS`` + 1 column commands of
+  hits before the bank is closed. S covers one of these commands: a
   row cycle of its bank (``T_RC``, ``T_RCD`` and the precharge delay
   ``T_WR`` or ``T_RTP``), one turn of the bus between modes and ranks
   (``T_RTW``, ``T_WTR_L``, ``T_RANK`` and a run of ``RANK_RUN`` column
