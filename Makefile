@@ -111,11 +111,12 @@ endef
 # every group runs, and any task that did not pass fails the target
 .PHONY: formal formal-full formal-rh formal-mit formal-sched formal-age formal-arb formal-col formal-model formal-model-prove formal-model-sim
 formal:
-	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-age formal-col formal-model
+	@$(MAKE) --no-print-directory -k formal-rh formal-mit formal-age formal-col formal-arb \
+		formal-sched-insert formal-sched-bypass formal-sched-cover formal-model
 
 # tasks over the CI budget of the formal target, or not yet passing, join this one
 formal-full: formal
-	@$(MAKE) --no-print-directory -k formal-arb formal-sched
+	@$(MAKE) --no-print-directory -k formal-sched-bound
 
 formal-rh: $(addprefix formal-rh-,prove both cover)
 
