@@ -477,7 +477,7 @@ module lh_sched_formal (
   reg watch_taken;
   reg watch_done;
   reg [1:0] watch_port;
-  reg [11:0] watch_wait;
+  reg [15:0] watch_wait;
 
   wire [PORTS-1:0] watch_head;
   generate
@@ -507,7 +507,7 @@ module lh_sched_formal (
       watch_taken <= 1'b0;
       watch_done <= 1'b0;
       watch_port <= 2'd0;
-      watch_wait <= 12'd0;
+      watch_wait <= 16'd0;
     end else begin
       if (!watch_seen && |watch_head) begin
         watch_seen <= 1'b1;
@@ -519,8 +519,8 @@ module lh_sched_formal (
       if (watch_seen && watch_cas) begin
         watch_done <= 1'b1;
       end
-      if ((watch_seen || |watch_head) && !watch_done && !(watch_seen && watch_cas) && watch_wait != 12'hFFF) begin
-        watch_wait <= watch_wait + 12'd1;
+      if ((watch_seen || |watch_head) && !watch_done && !(watch_seen && watch_cas) && watch_wait != 16'hFFFF) begin
+        watch_wait <= watch_wait + 16'd1;
       end
     end
   end
