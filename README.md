@@ -106,9 +106,9 @@ make lint test elab coverage formal mutants
 | `make test` | every unit, subchannel and top-level test, both builds; `make test-NAME` runs one | yes |
 | `make elab` | Yosys elaboration of both builds | yes |
 | `make coverage` | merges the coverage data that `make test` left and reports it | yes |
-| `make formal` | the SymbiYosys tasks of `lh_rh`, `lh_mit` and two lemmas of the scheduler's starvation bound (age order of the picks, column turn of an aged read), and the Verilator check of the algorithm model | yes |
+| `make formal` | the SymbiYosys tasks of `lh_rh`, `lh_mit` and the lemmas of the scheduler's starvation bound (age order of the picks, column turn of an aged read, insertion of an aged port, the run of column commands at a bank with an aged miss), and the Verilator check of the algorithm model | yes |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/units.txt` | yes |
-| `make formal-full` | `make formal`, then the insertion arbiter lemma and the whole-scheduler starvation tasks, which fail on the present RTL (see the starvation known issue) and so stay out of CI | no |
+| `make formal-full` | `make formal`, then the whole-scheduler starvation bound, which is not proved (see the starvation known issue) and so stays out of CI | no |
 | `make model` | the Murphi models of the ordering rules and the tracker pipeline (needs rumur) | no |
 | `make synth`, `make synth-unit UNIT=NAME` | ASAP7 synthesis and slow-corner timing of the block or one unit (needs `FLOW_HOME`) | no |
 | `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow | no |
@@ -201,9 +201,9 @@ traffic (`make test-top_reduced_rand_bw`).
 | branch coverage, the same | 90% | 98.5% (1,164 of 1,182) | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
 | formal tasks of `make formal` | every task decided and passing | 14 of 14 pass, 154 s with the Verilator check, at a load average near 20 | `make formal` |
-| scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W 1,864 cycles there) | proved | not proved: k-induction at depth 10 does not close, and the bound is false on the present RTL by the insertion case | `make formal-sched` (in `make formal-full`) |
-| insertion lemma: a port past the insertion age cap is granted within four grants | proved | fails: the arbiter at step 4 (`grant`) and 6 (`stable`), the whole scheduler at step 15 (`insert`) | `make formal-arb`, `make formal-sched` (in `make formal-full`) |
-| row side: a read miss past the age cap is passed by at most every other queue entry at its bank | proved | fails at step 13 (`bypass`): aged write hits keep the row open and four later read hits are taken | `make formal-sched` (in `make formal-full`) |
+| scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
+| insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
+| row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
 | mutant rows in CI | every row killed | 32 of 32 killed, in 5 minutes when run alone; m016 and m030 waived, m026 and m041 retired as equivalent; the 8 rows of lh_sched and lh_mit are not in CI (not met) | `make mutants` |
 | `.ci/run` on a clean checkout, 8 cores | about 30 minutes | 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up; the mutant stage was run again on its own (see the known issues) (not met) | `.ci/run` |
 
@@ -320,26 +320,17 @@ with its reason. This release misses these targets:
   limit in its uniform random phase, so its last two phases are not seen.
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
-  every subchannel and top-level test (longest wait 4,222 cycles, in
-  `subch_mit_faw`, against a bound of over 180,000), but it is not proved,
-  and it does not hold for a read or write head past the insertion age cap
-  while aged heads of a higher class keep arriving. `lh_sched_arb` orders
-  aged ports by class before round robin, so such a head can be passed
-  without limit, where the specification inserts it whatever its class.
-  `make formal-arb` and `make formal-sched` show the case, in the whole
-  scheduler at step 15. Ordering aged ports by round robin alone (key
-  `aged_reg[p] ? 3'b100 : {1'b0, request_class[p*2+:2]}` in
-  `rtl/lh_sched_arb.v`) removes it in a copy of the RTL, and the change is
-  not made here. On the row side, `lh_sched_row` closes a bank for a miss
-  past the age cap only while the bank has no aged hit, so aged hits that
-  wait (aged writes in read mode, in the case found) keep the row open while
-  later read hits are taken ahead of the aged miss. `make formal-sched`
-  shows four such reads by step 13 at two-entry queues, and a longer search
-  on a copy of the harness found twelve by step 33 in a pattern that repeats
-  every five cycles, so the miss waits as long as hits to the open row keep
-  coming. `make formal` proves two other lemmas of
-  the bound, the age order of the picks and the column picker's turn for an
-  aged read. The failing tasks run in `make formal-full` only.
+  every subchannel and top-level test, but it is not proved. `make formal`
+  proves or searches its lemmas: the age order of the picks, the column
+  picker's turn for an aged read, the insertion of an aged port within four
+  grants, and the run of at most `AGED_ROW_CAS` + 1 column commands that a
+  bank's open row takes while an aged miss waits there. `make formal-full`
+  adds the whole bound, whose k-induction does not close. The lemmas do not
+  cover one case on the row side. A row opened for an aged miss can be closed
+  again before that miss issues, if the bus turns to the other mode after the
+  ACT and that mode's hits fill the run while an aged miss of its own waits at
+  the bank. The two misses could then take the bank in turn. This pattern was
+  found by reasoning, and no search for it has been run.
 - Mutants: of the 44 rows, the rows of lh_sched (m022, m023, m024, m049) were
   not run on this RTL and the rows of lh_mit wait on m034, which survives and
   is not proved equivalent (its sby miter did not finish in 40 minutes), so
