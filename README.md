@@ -200,7 +200,7 @@ traffic (`make test-top_reduced_rand_bw`).
 | line coverage of the shipped RTL, both builds, whole suite | 90% | 98.8% (2,785 of 2,819 points) | `make coverage` |
 | branch coverage, the same | 90% | 98.5% (1,164 of 1,182) | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 20 of 20 pass, 210 s with the Verilator check, at a load average near 10 | `make formal` |
+| formal tasks of `make formal` | every task decided and passing | 20 of 20 pass, 210 s with the Verilator check, at a load average near 7 | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
