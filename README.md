@@ -241,7 +241,7 @@ machine (3.8 GB).
 | cells and area, full build | none set | 1,424,458 cells, 204,519.3 um2 with 270 tiles | `make synth` |
 | worst setup slack, reduced build | 0 or more | +221.0 ps, no failing endpoint | `make synth LH_BUILD=reduced` |
 | cells and area, reduced build | none set | 560,474 cells, 87,568.0 um2 with 166 tiles | `make synth LH_BUILD=reduced` |
-| lh_sched, one copy | 0 or more | +117.9 ps, no failing endpoint; 320,189 cells, 37,232.2 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | 0 or more | -21.0 ps, 9 failing endpoints from the `ref_urgent` input through the read queue's ACT pick to the row field of `cmd0`; 321,295 cells, 37,381.5 um2 with 13 tiles (not met) | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | 0 or more | +217.4 ps; 128,438 cells, 14,863.9 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_bank, one copy | 0 or more | +502.7 ps; 35,429 cells, 4,242.0 um2 | `make synth-unit UNIT=lh_bank` |
 | lh_csr | 0 or more | +764.2 ps; 19,368 cells, 2,632.2 um2 | `make synth-unit UNIT=lh_csr` |
