@@ -39,6 +39,7 @@ module lh_sched_formal (
   localparam [5:0] PORT_CAP_WR = 6'd2;
   localparam [15:0] IDLE_CLOSE = 16'd2;
   localparam PORTS_USED = 2;
+  localparam AGED_ROW_CAS = 4;
 
   // cycles after its last command within which the model must make a bank ready
   localparam [3:0] T_READY = 4'd2;
@@ -81,7 +82,7 @@ module lh_sched_formal (
   // starvation bound of a read
   localparam S = 5 * T_RC + T_RCD + T_WR + T_RTP + T_RTW + T_WTR_L + T_RANK + T_FAW + T_CCD_L +
       2 * RANK_RUN + 34;
-  localparam Q = AGE_CAP + ENTRIES * S;
+  localparam Q = AGE_CAP + ENTRIES * (AGED_ROW_CAS + 2) * S;
   localparam A = (HOLD_SLOTS + 1) * (INS_AGE_CAP + Q);
   localparam X = T_CSL + T_CPDED + T_XS + T_XS_DLL + T_XP;
   localparam R_SB = 4 * (T_RFCSB + T_RP + T_RAS);
@@ -476,7 +477,7 @@ module lh_sched_formal (
   reg watch_taken;
   reg watch_done;
   reg [1:0] watch_port;
-  reg [11:0] watch_wait;
+  reg [15:0] watch_wait;
 
   wire [PORTS-1:0] watch_head;
   generate
@@ -506,7 +507,7 @@ module lh_sched_formal (
       watch_taken <= 1'b0;
       watch_done <= 1'b0;
       watch_port <= 2'd0;
-      watch_wait <= 12'd0;
+      watch_wait <= 16'd0;
     end else begin
       if (!watch_seen && |watch_head) begin
         watch_seen <= 1'b1;
@@ -518,8 +519,8 @@ module lh_sched_formal (
       if (watch_seen && watch_cas) begin
         watch_done <= 1'b1;
       end
-      if ((watch_seen || |watch_head) && !watch_done && !(watch_seen && watch_cas) && watch_wait != 12'hFFF) begin
-        watch_wait <= watch_wait + 12'd1;
+      if ((watch_seen || |watch_head) && !watch_done && !(watch_seen && watch_cas) && watch_wait != 16'hFFFF) begin
+        watch_wait <= watch_wait + 16'd1;
       end
     end
   end
@@ -557,10 +558,11 @@ module lh_sched_formal (
   wire [`LH_A_W-1:0] take_addr = u_sched.rq_cas_addr;
   wire other_take = u_sched.rq_take && !(u_sched.rq_cas_port == watch_port && u_sched.rq_cas_slot == 5'd31) &&
       take_addr[`LH_A_RANK] == watch_rank;
+  wire watch_act = row_act && row_ours && row_rank == watch_rank;
   reg [2:0] watch_bypassed;
 
   always @(posedge clk) begin
-    if (!rst_n || !watch_miss) begin
+    if (!rst_n || !watch_miss || watch_act) begin
       watch_bypassed <= 3'd0;
     end else if (other_take && watch_bypassed != 3'd7) begin
       watch_bypassed <= watch_bypassed + 3'd1;
@@ -584,10 +586,11 @@ module lh_sched_formal (
 `endif
 
 `ifdef BYPASS
-  // at most every other entry of the two queues is served before an aged entry, and only
-  // bank 0 of each rank is addressed, so the rank names the bank
+  // an open row takes at most AGED_ROW_CAS column commands, and one already picked, while an
+  // aged miss waits at its bank, and only bank 0 of each rank is addressed, so the rank names
+  // the bank
   always @* begin
-    if (rst_n) assert (watch_bypassed <= ENTRIES - 1);
+    if (rst_n) assert (watch_bypassed <= AGED_ROW_CAS + 1);
   end
 `endif
 

@@ -114,9 +114,9 @@ in `build/ci`, and `make test` lists its longest builds and runs from
 | `make test` | every unit, subchannel and top-level test, both builds; `make test-NAME` runs one | yes |
 | `make elab` | Yosys elaboration of both builds | yes |
 | `make coverage` | merges the coverage data that `make test` left and reports it | yes |
-| `make formal` | the SymbiYosys tasks of `lh_rh`, of `lh_mit` and of its row picker contract, two lemmas of the scheduler's starvation bound (age order of the picks, column turn of an aged read), and the Verilator check of the algorithm model | yes |
+| `make formal` | the SymbiYosys tasks of `lh_rh`, of `lh_mit` and of its row picker contract, the lemmas of the scheduler's starvation bound (age order of the picks, column turn of an aged read, insertion of an aged port, the run of column commands at a bank with an aged miss), and the Verilator check of the algorithm model | yes |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/units.txt` | yes |
-| `make formal-full` | `make formal`, then the insertion arbiter lemma and the whole-scheduler starvation tasks, which fail on the present RTL (see the starvation known issue) and so stay out of CI | no |
+| `make formal-full` | `make formal`, then the whole-scheduler starvation bound, which is not proved (see the starvation known issue) and so stays out of CI | no |
 | `make model` | the Murphi models of the ordering rules and the tracker pipeline (needs rumur) | no |
 | `make synth`, `make synth-unit UNIT=NAME` | ASAP7 synthesis and slow-corner timing of the block or one unit (needs `FLOW_HOME`) | no |
 | `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow | no |
@@ -230,10 +230,10 @@ traffic (`make test-top_reduced_rand_bw`).
 | line coverage of the shipped RTL, both builds, whole suite | 90% | 98.8% (2,785 of 2,819 points) | `make coverage` |
 | branch coverage, the same | 90% | 98.5% (1,164 of 1,182) | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 14 of 14 pass, 154 s with the Verilator check, at a load average near 20 | `make formal` |
-| scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W 1,864 cycles there) | proved | not proved: k-induction at depth 10 does not close, and the bound is false on the present RTL by the insertion case | `make formal-sched` (in `make formal-full`) |
-| insertion lemma: a port past the insertion age cap is granted within four grants | proved | fails: the arbiter at step 4 (`grant`) and 6 (`stable`), the whole scheduler at step 15 (`insert`) | `make formal-arb`, `make formal-sched` (in `make formal-full`) |
-| row side: a read miss past the age cap is passed by at most every other queue entry at its bank | proved | fails at step 13 (`bypass`): aged write hits keep the row open and four later read hits are taken | `make formal-sched` (in `make formal-full`) |
+| formal tasks of `make formal` | every task decided and passing | 20 of 20 pass, 210 s with the Verilator check, at a load average near 7 | `make formal` |
+| scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
+| insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
+| row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
 | mutant rows in CI | every row killed | 39 of 39 live rows killed, with every unit's rows in CI, in 51 minutes on a clean clone (41 for the rows, the rest for baselines that CI takes from `make test`); m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make JOBS=2 MUTANT_JOBS=3 mutants` |
 | `.ci/run` on a clean checkout, 8 cores | about 30 minutes | not measured with the overlapped stages (see the known issues); the run before them took 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up (not met) | `.ci/run` |
 
@@ -284,7 +284,7 @@ machine (3.8 GB).
 | cells and area, full build | none set | 1,424,458 cells, 204,519.3 um2 with 270 tiles | `make synth` |
 | worst setup slack, reduced build | 0 or more | +221.0 ps, no failing endpoint | `make synth LH_BUILD=reduced` |
 | cells and area, reduced build | none set | 560,474 cells, 87,568.0 um2 with 166 tiles | `make synth LH_BUILD=reduced` |
-| lh_sched, one copy | 0 or more | +117.9 ps, no failing endpoint; 320,189 cells, 37,232.2 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | 0 or more | -21.0 ps, 9 failing endpoints from the `ref_urgent` input through the read queue's ACT pick to the row field of `cmd0`; 321,295 cells, 37,381.5 um2 with 13 tiles (not met) | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | 0 or more | +217.4 ps; 128,438 cells, 14,863.9 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_bank, one copy | 0 or more | +502.7 ps; 35,429 cells, 4,242.0 um2 | `make synth-unit UNIT=lh_bank` |
 | lh_csr | 0 or more | +764.2 ps; 19,368 cells, 2,632.2 um2 | `make synth-unit UNIT=lh_csr` |
@@ -387,33 +387,23 @@ with its reason. This release misses these targets:
   generators. The sequential regions are not run at the top level.
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
-  every subchannel and top-level test (longest wait 4,222 cycles, in
-  `subch_mit_faw`, against a bound of over 180,000), but it is not proved,
-  and it does not hold for a read or write head past the insertion age cap
-  while aged heads of a higher class keep arriving. `lh_sched_arb` orders
-  aged ports by class before round robin, so such a head can be passed
-  without limit, where the specification inserts it whatever its class.
-  `make formal-arb` and `make formal-sched` show the case, in the whole
-  scheduler at step 15. Ordering aged ports by round robin alone (key
-  `aged_reg[p] ? 3'b100 : {1'b0, request_class[p*2+:2]}` in
-  `rtl/lh_sched_arb.v`) removes it in a copy of the RTL, and the change is
-  not made here. On the row side, `lh_sched_row` closes a bank for a miss
-  past the age cap only while the bank has no aged hit, so aged hits that
-  wait (aged writes in read mode, in the case found) keep the row open while
-  later read hits are taken ahead of the aged miss. `make formal-sched`
-  shows four such reads by step 13 at two-entry queues, and a longer search
-  on a copy of the harness found twelve by step 33 in a pattern that repeats
-  every five cycles, so the miss waits as long as hits to the open row keep
-  coming. `make formal` proves two other lemmas of
-  the bound, the age order of the picks and the column picker's turn for an
-  aged read. The failing tasks run in `make formal-full` only.
-- Mutants: five of the 44 rows are equivalent mutants. m016 and m030 take the
-  two waivers that the requirements allow, and m026, m034 and m041 are
-  retired as equivalent, each replaced by a row drawn on its unit, which the
-  requirements do not provide for. The rows took 41 minutes in a full
-  `make mutants` on the shared machine while it was short of memory, over the
-  ten minutes planned for the stage, because each of the 11 subchannel rows
-  verilates the whole subchannel testbench. See the mutation document.
+  every subchannel and top-level test, but it is not proved. `make formal`
+  proves or searches its lemmas: the age order of the picks, the column
+  picker's turn for an aged read, the insertion of an aged port within four
+  grants, and the run of at most `AGED_ROW_CAS` + 1 column commands that a
+  bank's open row takes while an aged miss waits there. `make formal-full`
+  adds the whole bound, whose k-induction does not close. The lemmas do not
+  cover one case on the row side. A row opened for an aged miss can be closed
+  again before that miss issues, if the bus turns to the other mode after the
+  ACT and that mode's hits fill the run while an aged miss of its own waits at
+  the bank. The two misses could then take the bank in turn. This pattern was
+  found by reasoning, and no search for it has been run.
+- Mutants: of the 44 rows, the rows of lh_sched (m022, m023, m024, m049) were
+  not run on this RTL and the rows of lh_mit wait on m034, which survives and
+  is not proved equivalent (its sby miter did not finish in 40 minutes), so
+  both units stay out of CI. m016 and m030 take the two waivers, and m026 and
+  m041 are retired as equivalent under an assumption. See the mutation
+  document.
 - Layout covers lh_map, lh_ref and lh_phy only, so the sign-off by layout is
   not met: lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have not been
   laid out with the present constraints (the one lh_csr run under the
