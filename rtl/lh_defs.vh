@@ -46,6 +46,12 @@
 `define LH_WDB_SLOTS 32
 `define LH_WDB_SLOT_W 5
 
+// column commands that an open row takes while an aged miss waits at its bank; the
+// formal build takes a shorter run to keep its traces short
+`ifndef LH_AGED_ROW_CAS
+`define LH_AGED_ROW_CAS 16
+`endif
+
 // scheduler queues, smaller for the formal build
 `ifndef LH_RQ_DEPTH
 `define LH_RQ_DEPTH 64

@@ -76,12 +76,7 @@ module lh_sched_row #(
   localparam COUNT_W = `LH_RQ_IDX_W + 2;
   localparam AGED_CAS_W = 5;
 
-  // the formal build takes a shorter run to keep its traces short
-`ifdef LH_AGED_ROW_CAS
   localparam [AGED_CAS_W-1:0] AGED_ROW_CAS = `LH_AGED_ROW_CAS;
-`else
-  localparam [AGED_CAS_W-1:0] AGED_ROW_CAS = 16;
-`endif
 
   // issue register decode
   wire [3:0] row_op = cmd0[`LH_C_OP+:4];
