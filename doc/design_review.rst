@@ -50,19 +50,22 @@ specification. A test marked failing is in the known-issues list.
      - Three high-class ports keep their queues full and a low-class read is
        never inserted.
      - hang
-     - A VOQ head older than the insertion age cap wins, and the starvation
+     - VOQ heads older than the insertion age cap are granted round robin
+       whatever their class, an aged miss closes its bank after
+       ``AGED_ROW_CAS`` column commands to the open row, and the starvation
        bound covers VOQ head to issue.
      - ``top_qos_starve``. The bound is stated in the interface specification
        and checked for every request by ``lh_sched_starve_chk`` in the
        subchannel and top-level tests, but it is not proved. ``make formal``
-       proves two of its lemmas, the age order of the picks
-       (``lh_sched_age_formal``) and the turn of an aged read at the column
-       picker (``lh_sched_col_formal``). ``make formal-arb`` and ``make
-       formal-sched`` (``insert``) fail the insertion lemma: an aged head is
-       passed without limit by aged heads of a higher class, because the
-       insertion arbiter orders aged ports by class. ``bypass`` shows an
-       aged read miss passed by later hits of its bank while aged write
-       hits keep its row open (see the verification document).
+       proves or searches its lemmas: the age order of the picks
+       (``lh_sched_age_formal``), the turn of an aged read at the column
+       picker (``lh_sched_col_formal``), the insertion of an aged port within
+       four grants (``lh_sched_arb_formal``, and ``lh_sched_formal insert``
+       to depth 20) and the run of column commands at a bank with an aged miss
+       (``lh_sched_formal bypass``, to depth 20). Before the two rules above,
+       the insertion and bypass tasks failed, on an aged head passed by aged
+       heads of a higher class and on an aged miss passed by later hits while
+       aged write hits held its row open.
    * - 5
      - Reset and every tracker or map apply made all sub-banks HEAVY, so
        benign traffic was sampled and mitigated.

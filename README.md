@@ -43,8 +43,12 @@ reset.
   A port holds at most four read entries of one bank, so a stream of misses
   to one bank cannot hold up other ports' reads of that bank. A read held back
   by that limit waits in one of four hold slots of its port, so the port's
-  reads to other banks pass it. The scheduler's starvation bound is stated as
-  a number of cycles and checked on every request.
+  reads to other banks pass it. Ports whose heads have passed the insertion
+  age cap are granted round robin whatever their class, and once a bank holds
+  a miss past the age cap, its open row takes at most `AGED_ROW_CAS` (16)
+  more column commands before the bank is closed for it. The scheduler's
+  starvation bound is stated as a number of cycles and checked on every
+  request.
 - Every DRAM timing constraint as a programmable counter in controller cycles.
 - All-bank and same-bank refresh, normal and fine-granularity modes,
   postponement and pull-in to programmed bounds, temperature rate input.
@@ -110,6 +114,7 @@ in `build/ci`, and `make test` lists its longest builds and runs from
 
 | target | what it does | in CI |
 |---|---|---|
+| `make ci` | the six targets below that are in CI, overlapped | yes |
 | `make lint` | Verilator and slang lint of both builds, RAM tile check | yes |
 | `make test` | every unit, subchannel and top-level test, both builds; `make test-NAME` runs one | yes |
 | `make elab` | Yosys elaboration of both builds | yes |
@@ -398,20 +403,23 @@ with its reason. This release misses these targets:
   ACT and that mode's hits fill the run while an aged miss of its own waits at
   the bank. The two misses could then take the bank in turn. This pattern was
   found by reasoning, and no search for it has been run.
-- Mutants: of the 44 rows, the rows of lh_sched (m022, m023, m024, m049) were
-  not run on this RTL and the rows of lh_mit wait on m034, which survives and
-  is not proved equivalent (its sby miter did not finish in 40 minutes), so
-  both units stay out of CI. m016 and m030 take the two waivers, and m026 and
-  m041 are retired as equivalent under an assumption. See the mutation
-  document.
+- Mutants: five of the 46 rows are equivalent mutants. m016 and m030 take the
+  two waivers that the requirements allow, and m026, m034 and m041 are
+  retired as equivalent, each replaced by a row drawn on its unit, which the
+  requirements do not provide for. m050 and m051 were drawn on the units of
+  the two waived rows. See the mutation document.
 - Layout covers lh_map, lh_ref and lh_phy only, so the sign-off by layout is
   not met: lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have not been
   laid out with the present constraints (the one lh_csr run under the
   earlier ones was stopped in detailed routing), and lh_axi, lh_mit and
-  lh_sched are past its size. No top-level test has passed on a netlist.
-  `make gate-top` runs mode `random` of the top-level testbench on the
-  reduced netlist and passes on the RTL (`make gate-top-rtl`), but its one
-  netlist build was killed out of memory after 14 minutes at 5.0 GB, so the
+  lh_sched are past its size. A second lh_csr run was stopped in detailed
+  routing (80% done with 1,994 violations after 23 minutes at 5.5 GB) to
+  free memory on the shared machine. No top-level test has passed on a
+  netlist. `make gate-top` runs mode `random` of the top-level testbench on
+  the reduced netlist and passes on the RTL (`make gate-top-rtl`), but
+  neither of its two netlist builds finished. Both stayed at 5.0 GB on one
+  core with no output, the first for 14 minutes until it was killed out of
+  memory, the second for 35 minutes until it was stopped by hand. So the
   first half of the gate-level sign-off is not met.
 - The cover point `cp_wdb_full` (a port's 32-line write data buffer full)
   cannot be reached. With write insertion held back, a port holds W off once
@@ -426,6 +434,11 @@ with its reason. This release misses these targets:
   HEAVY. The loss comes with the write traffic itself: the benign lines wait
   87.7 cycles on average against 64.3 alone, most of the difference between
   their return and the R handshake (44.2 against 20.3 cycles).
+- `lh_sched` misses 320 MHz in `make synth-unit UNIT=lh_sched` by 21.0 ps
+  (9 endpoints, from the `ref_urgent` input through the read queue's ACT
+  pick to the row field of `cmd0`) since the insertion and row picker
+  changes for the starvation bound; it had +117.9 ps before them. The path
+  starts at a unit input, which `syn/unit.sdc` gives 30% of the cycle.
 - `top_reduced_seq_bw`: 84.7% of the reduced build's own peak, below the 90%
   that the test applies (the requirements set no reduced-build target, and the
   full build passes).
@@ -448,6 +461,13 @@ Other weaknesses:
   although the timing rules allow three; `top_rh_back_to_back` now runs
   `T_RC` 4, where it sees pairs exactly `T_RC` apart with other sub-banks in
   between.
+- With the fixed address map, whose lowest line bits select subchannel, bank
+  group and bank, a sequential stream opens a new row for almost every line,
+  so a port that rereads a 16 MiB region at full speed gives each of its rows
+  about 2,638 ACTs per 32 ms window (`lh_rh_benign`). That is above T - L at
+  any T the count field allows, so such streams enter HEAVY. A map option
+  that puts a few column bits below the bank bits would turn these ACTs into
+  row hits, and has not been built.
 - The per-bank limit of four reads per port applies to reads only, and the
   Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
