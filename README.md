@@ -231,23 +231,22 @@ traffic (`make test-top_reduced_rand_bw`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| tests | every test passes or is listed | 161 pass, 0 fail, 4 listed in `dv/known_issues.txt` fail (165 tests) | `make test` |
-| line coverage of the shipped RTL, both builds, whole suite | 90% | 98.8% (2,785 of 2,819 points) | `make coverage` |
-| branch coverage, the same | 90% | 98.5% (1,164 of 1,182) | `make coverage` |
-| cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` missed | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 20 of 20 pass, 210 s with the Verilator check, at a load average near 7 | `make formal` |
+| tests | every test passes or is listed | 163 pass, 0 fail, 5 listed in `dv/known_issues.txt` fail (168 tests) | `make test` |
+| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.3% (2,793 of 2,812 points) | `make coverage` |
+| branch coverage, the same | 90% | 98.5% (1,169 of 1,187) | `make coverage` |
+| cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` cannot be reached (see the known issues) | `make coverage` |
+| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 217 s in CI | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
-| mutant rows in CI | every row killed | 39 of 39 live rows killed, with every unit's rows in CI, in 51 minutes on a clean clone (41 for the rows, the rest for baselines that CI takes from `make test`); m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make JOBS=2 MUTANT_JOBS=3 mutants` |
-| `.ci/run` on a clean checkout, 8 cores | about 30 minutes | not measured with the overlapped stages (see the known issues); the run before them took 47 minutes, with synthesis and layout running beside it: lint and `make test` 37, `make elab`, `make coverage` and `make formal` 2, `make mutants` 8 before the disk filled up (not met) | `.ci/run` |
+| mutant rows in CI | every row killed | 41 of 41 live rows killed, with every unit's rows in CI, 731 s in CI beside the top-level runs; m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
+| `.ci/run` on a clean checkout with an empty HOME, 8 cores | about 30 minutes | 1,801 s (30.0 minutes), passed: lint 192 s and elab 117 s from the start, `make test` 1,497 s, mutants 731 s from 1,070 s, coverage 1 s and formal 217 s after the tests | `.ci/run` |
 
 Coverage counts Verilator's line points of every module in `rtl/lh_top.f`, and
 as branches the `?:` and if/else arms together with every arm of an if-else-if
 chain and every case item. The 15 line points of `lh_rh_lfsr` lie in the
 constant functions that build its XOR matrix, which run only during
-elaboration, so no simulation can count them. They are the one exclusion, and
-the figures in the table were measured before it. The subchannel modules with
+elaboration, so no simulation can count them. They are the one exclusion. The subchannel modules with
 the fewest are `lh_subch` (91.5% of lines, 81.8% of branches) and `lh_phy`
 (89.6%, 85.7%).
 
@@ -300,8 +299,12 @@ machine (3.8 GB).
 | lh_ref, one copy | 0 or more | +912.5 ps; 1,041 cells | `make synth-unit UNIT=lh_ref` |
 | lh_map, one copy | 0 or more | +1,709.0 ps; 679 cells | `make synth-unit UNIT=lh_map` |
 
-The lh_ecc, lh_rh, lh_phy, lh_ref, lh_map and lh_axi rows are of earlier RTL
-and were not run again on this release.
+The full-build, reduced-build, lh_mit and lh_bank rows were measured again on
+the RTL just before the scheduler's starvation changes, which touch lh_sched
+only, and gave the same figures (the full build in 1 h 23 min and 4.4 GB
+beside other jobs). The full and reduced builds have not been synthesized
+with those changes. The lh_ecc, lh_rh, lh_phy, lh_ref, lh_map and lh_axi rows
+are of earlier RTL and were not run again on this release.
 
 ### Layout and gate level
 
@@ -483,22 +486,14 @@ Other weaknesses:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- `.ci/run` took 47 minutes on the 8-core machine, over the half hour aimed
-  at, before its stages were overlapped. That run shared the machine with
-  synthesis and layout, and its mutant stage stopped when the build disk filled
-  up, so that stage was run again alone on the same tree. The overlapped
-  `.ci/run` has not been timed on a whole run. A run with `JOBS=2` on the
-  shared machine, short of memory, was stopped after 98 minutes, when its
-  `top_smoke` build alone had taken 48 minutes (656 seconds of user CPU time).
-  By then its 70 unit tests and `top_rh_benign_acts_seq` had the same results
-  as before (only `lh_rh_benign` failed, as listed), and 11 mutant rows were
-  killed with none surviving. Lint and `make test` took 141
-  minutes of user CPU time in an earlier CI run of 38 minutes, so that run kept
-  about half of the 8 cores busy, and on 8 cores those two stages need at least
-  18 minutes. The longest chain is the `top_smoke` build (about 150 seconds of
-  serial verilation and 520 CPU seconds of C++ compile) followed by a
-  640,000-cycle run, of which `make test-top_rh_benign_acts_seq` took 1,036
-  CPU seconds in the stopped run.
+- `.ci/run` takes half an hour on the 8-core machine with nothing else
+  running, at its aim and not below it. The chain that sets it is the
+  `top_smoke` build (about 150 seconds of serial verilation and 520 CPU
+  seconds of C++ compile) followed by a 640,000-cycle run of
+  `top_rh_benign_acts_*` (about 1,000 CPU seconds each). About 89% of such a
+  run is spent in the subchannel RTL with its bound checkers and coverage
+  counters. The ten `lh_axi_*` tests without a define build the same binary
+  ten times.
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
