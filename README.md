@@ -324,7 +324,9 @@ With the delays taken from the clock port, lh_map and lh_ref met every figure
 (hold at WC +8.7 ps and +4.0 ps), and the clock tree step of lh_phy found
 3,181 hold endpoints and stopped at the resizer's buffer limit. With the
 reference register, the same step of lh_phy repaired 78 endpoints with 73
-buffers. lh_csr has not been laid out with the reference register. lh_rh,
+buffers. The one lh_csr run with the reference register was stopped in
+detailed routing (80% done, 1,994 violations, 23 minutes, 5.5 GB) to free
+memory on the shared machine. lh_rh,
 lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or more each) have not
 been run. lh_axi (58,382 cells), lh_mit and lh_sched are past the 40,000 cells
 that `make pnr` takes and are not laid out.
@@ -338,7 +340,7 @@ Gate-level tests:
 | lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052 | not run, no layout | `make gate-lh_csr` |
 | plain cell models against the stock ones | 201 ASAP7 RVT cells | Verilator 5.052 | passes, no mismatch | `make gate-cells` |
 | top-level mode `random` (256 bursts, 3,366 cycles) | reduced-build RTL with `LH_GATE` | Verilator 5.052 | passes, 153 s build and 1.9 s run | `make gate-top-rtl` |
-| top-level mode `random` | reduced build, 560,308 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, the build was killed by the kernel out of memory after 14 minutes at 5.0 GB | `make gate-top` |
+| top-level mode `random` | reduced build, 560,308 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, neither of two builds finished (14 and 35 minutes at 5.0 GB on one core with no output) | `make gate-top` |
 
 The same reset testbench passes on the reduced-build RTL in Icarus (no
 unknown control output in 256 cycles), which was run by hand to check the
@@ -351,14 +353,14 @@ with the stock ones, and the simulation took 2.9 s and 60.6 s. The scheduler's
 write queue of the reduced netlist (77,861 cells and 13 RAM macros) took 58 s
 and 1.3 GB to verilate on its own with the plain models.
 
-No top-level test has passed on a netlist. The one build of `make gate-top`
-on the reduced netlist reached 5.0 GB within a minute, then ran on one core
-for 13 minutes without growing or writing any output, and was killed by the
-kernel when the machine ran out of memory (another Verilator run of 1.3 GB
-had just started beside it). No C++ was written, so nothing of the netlist
-was simulated. Whether the build would finish, and in how much memory, is
-not known. The figures above suggest about 10 GB if it grows in proportion to
-the cells, more than the shared build machine can spare for one job.
+No top-level test has passed on a netlist. Each of the two builds of `make
+gate-top` on the reduced netlist reached 5.0 GB within a minute and then ran
+on one core without growing or writing any output. The first was killed by
+the kernel after 13 minutes, when the machine ran out of memory, and the
+second was stopped by hand after 35 minutes on a machine with memory to
+spare. No C++ was written, so nothing of the netlist was simulated. Which
+Verilator stage takes the time is not known, and a build that keeps the
+netlist's hierarchy has not been tried.
 
 ## Known issues
 
