@@ -482,16 +482,23 @@ Address map
 The line address L is byte address bits 39:6. Its fields are taken from fixed
 positions that depend on the build and on ``MAP_CFG``, from bit 0 upward:
 
-========  ======================  ===============================
-field     full build width        reduced build width
-========  ======================  ===============================
-sub       1                       0
-bg        3                       1
-bank      2                       2
-col       7                       7
-rank      ``MAP_CFG.TWO_RANKS``   0
-row       ``MAP_CFG.ROW_BITS``    ``MAP_CFG.ROW_BITS``
-========  ======================  ===============================
+========  ==========================  ===============================
+field     full build width            reduced build width
+========  ==========================  ===============================
+sub       1                           0
+bg        3                           1
+col low   ``MAP_CFG.COL_LOW``         ``MAP_CFG.COL_LOW``
+bank      2                           2
+col high  7 - ``MAP_CFG.COL_LOW``     7 - ``MAP_CFG.COL_LOW``
+rank      ``MAP_CFG.TWO_RANKS``       0
+row       ``MAP_CFG.ROW_BITS``        ``MAP_CFG.ROW_BITS``
+========  ==========================  ===============================
+
+The column is col high above col low, so col low holds column bits
+``COL_LOW`` - 1 to 0. A sequential stream therefore visits each row for
+2^``COL_LOW`` consecutive lines of one bank, and with ``COL_LOW`` at 0 every
+line of the stream goes to another bank. The reset value 3 gives a stream eight
+lines per row visit while random traffic still spreads over every bank.
 
 The row is used as it stands. Each bit of sub, rank, bg and bank is its base bit
 XORed with the parity of the row ANDed with that bit's mask from ``MAP_XOR0``
@@ -499,8 +506,8 @@ to ``MAP_XOR3``. The sub-bank is the top two bits of the configured row
 (row bits ROWS-1 and ROWS-2). A field absent in the build or configuration is
 zero in the decoded address.
 
-A map is valid when ``MAP_CFG.ROW_BITS`` is 12 to 16, ``MAP_CFG.TWO_RANKS`` is 0
-in a one-rank build, every mask has no bit at or above ``MAP_CFG.ROW_BITS``,
+A map is valid when ``MAP_CFG.ROW_BITS`` is 12 to 16, ``MAP_CFG.COL_LOW`` is 0
+to 4, ``MAP_CFG.TWO_RANKS`` is 0 in a one-rank build, every mask has no bit at or above ``MAP_CFG.ROW_BITS``,
 and the mask of each field bit that is absent is zero. A valid map is a
 bijection between in-range line addresses and DRAM locations.
 
@@ -627,7 +634,7 @@ Address map (shadowed, group MAP)
 =======  ========  ==========================================  ================
 offset   name      fields                                      reset
 =======  ========  ==========================================  ================
-0x040    MAP_CFG   4:0 ROW_BITS, 8 TWO_RANKS                   16, 1 (reduced 0)
+0x040    MAP_CFG   4:0 ROW_BITS, 8 TWO_RANKS, 14:12 COL_LOW   16, 1 (reduced 0), 3
 0x044    MAP_XOR0  15:0 SUB mask, 31:16 RANK mask              0
 0x048    MAP_XOR1  15:0 BG0 mask, 31:16 BG1 mask               0
 0x04C    MAP_XOR2  15:0 BG2 mask, 31:16 BANK0 mask             0
@@ -932,7 +939,8 @@ following events make sub-banks fresh HEAVY (empty table, S = 0, mode HEAVY,
 age 0), to which the window rules then apply as to any HEAVY sub-bank:
 
 * self-refresh exit (every sub-bank of that subchannel);
-* a map apply (every sub-bank);
+* a map apply that changes ``MAP_CFG.ROW_BITS`` or ``MAP_CFG.TWO_RANKS``
+  (every sub-bank);
 * a tracker apply that lowers T, raises RADIUS or changes REFS, and a timing
   apply that changes ``REF_CTRL.FGR`` (every sub-bank);
 * a parity error in the sub-bank's stored state (that sub-bank).
@@ -943,6 +951,12 @@ cycle, and a sub-bank made fresh HEAVY by a parity error is updated with age
 
 Any other accepted tracker apply (a higher T, a new L, PROB or SEED, or the
 metering registers) keeps every table, S, mode and age.
+
+A map apply that keeps ``MAP_CFG.ROW_BITS`` and ``MAP_CFG.TWO_RANKS`` (new XOR
+masks or a new ``COL_LOW``) keeps every tracker word, because the tracker counts
+activations of DRAM rows, whose rank, bank and sub-bank geometry such an apply
+does not change. So the map that software programs at boot does not make the
+sub-banks HEAVY.
 
 Mitigation
 ~~~~~~~~~~
