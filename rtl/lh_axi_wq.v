@@ -113,7 +113,6 @@ module lh_axi_wq (
   // wdb data one cycle after the take
   reg taken_reg;
   reg taken_queue_reg;
-  reg [SLOT_W-1:0] taken_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -126,7 +125,6 @@ module lh_axi_wq (
   always @(posedge clk) begin
     if (taken) begin
       taken_queue_reg <= offer;
-      taken_slot_reg  <= taken_slot;
     end
   end
 
@@ -141,9 +139,10 @@ module lh_axi_wq (
   assign wdb_read = taken;
   assign wdb_read_slot = taken_slot;
 
-  // slot release and completion events
-  assign free_valid = {rsp_valid && rsp_decerr, taken_reg};
-  assign free_slot = {rsp_slot, taken_slot_reg};
+  // the slot is released in the cycle of its wdb read, because a w beat can write it two
+  // cycles later at the earliest, after the read data has left the ram
+  assign free_valid = {rsp_valid && rsp_decerr, taken};
+  assign free_slot = {rsp_slot, taken_slot};
   assign done_valid = {rsp_valid && rsp_decerr, taken && !taken_partial};
   assign done_txn = {rsp_txn, taken_txn};
   assign decerr_valid = rsp_valid && rsp_decerr;

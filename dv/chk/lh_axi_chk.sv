@@ -330,7 +330,7 @@ bind lh_axi lh_axi_chk #(
     .rob_read      (u_rob.r_read),
     .rob_read_slot (u_rob.r_read_slot),
     .wdb_busy      (u_wr.wdb_busy_reg),
-    .wdb_alloc     (u_wr.w_fire && !u_wr.line_open_reg),
+    .wdb_alloc     (u_wr.split_emit),
     .wdb_alloc_slot(u_wr.wdb_pick),
     .wdb_free      (u_wr.free_valid),
     .wdb_free_slot (u_wr.free_slot),
@@ -340,6 +340,61 @@ bind lh_axi lh_axi_chk #(
     .r_started     (u_ar.started_reg),
     .lane_ready    (u_map.ready),
     .*
+);
+
+// w fills the described line at the fill pointer, which belongs to the burst the walker is on
+module lh_axi_wr_chk #(
+    parameter int TXN_W  = 5,
+    parameter int SLOT_W = 5
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       w_fire,
+    input logic                       split_emit,
+    input logic [TXN_W-1:0]           walk_txn,
+    input logic [`LH_LINE_ADDR_W-1:0] walk_line,
+    input logic [TXN_W-1:0]           fill_txn,
+    input logic [`LH_LINE_ADDR_W-1:0] fill_line,
+    input logic [SLOT_W:0]            queue_head,
+    input logic [SLOT_W:0]            queue_fill,
+    input logic [SLOT_W:0]            queue_tail,
+    input logic [31:0]                wdb_busy
+);
+
+  logic [SLOT_W:0] queued;
+  logic [SLOT_W:0] filled;
+
+  assign queued = queue_tail - queue_head;
+  assign filled = queue_fill - queue_head;
+
+  a_fill_txn : assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> fill_txn == walk_txn);
+  a_fill_line : assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> fill_line == walk_line)
+  else $error("w beat in line %h fills the line described for %h", walk_line, fill_line);
+  a_queue_order : assert property (@(posedge clk) disable iff (!rst_n)
+      filled <= queued && queued <= (SLOT_W + 1)'($countones(wdb_busy)));
+  a_split_room : assert property (@(posedge clk) disable iff (!rst_n)
+      split_emit |-> queued < (SLOT_W + 1)'(1 << SLOT_W));
+
+endmodule
+
+bind lh_axi_wr lh_axi_wr_chk #(
+    .TXN_W (TXN_W),
+    .SLOT_W(SLOT_W)
+) u_lh_axi_wr_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .w_fire    (w_fire),
+    .split_emit(split_emit),
+    .walk_txn  (walk_txn_reg),
+    .walk_line (walk_addr_reg[`LH_AXI_ADDR_W-1:6]),
+    .fill_txn  (queue_txn_reg[queue_fill_index]),
+    .fill_line (queue_line_reg[queue_fill_index]),
+    .queue_head(queue_head_reg),
+    .queue_fill(queue_fill_reg),
+    .queue_tail(queue_tail_reg),
+    .wdb_busy  (wdb_busy_reg)
 );
 
 bind lh_axi_fifo lh_axi_fifo_chk #(

@@ -241,5 +241,5 @@ bind lh_axi lh_axi_buffer_cover u_lh_axi_buffer_cover (
     .rob_free1(u_rob.free_count_reg[1]),
     .rd_voq_count(u_rob.voq_count[0]),
     .wr_voq_count(u_wq.voq_count[0]),
-    .wdb_full(&u_wr.wdb_busy_reg)
+    .wdb_full((&u_wr.wdb_busy_reg) && (u_wr.queue_fill_reg == u_wr.queue_tail_reg))
 );
