@@ -96,12 +96,60 @@ module lh_axi_rob #(
     end
   end
 
-  // allocation on a map response
+  // map responses wait here in ar order while the bank of their own subchannel has no room
+  localparam WAIT_W = 6 + 1 + 1 + 2 + 1 + `LH_A_W + 1;
+
+  wire wait_valid;
+  wire [WAIT_W-1:0] wait_head;
+  wire [VOQ_IDX_W:0] wait_count;
+  wire wait_push;
+  wire wait_pop;
+
+  // the oldest waiting line, or the map response when none waits
+  wire cand_valid;
+  wire [5:0] cand_txn;
+  wire cand_first;
+  wire cand_last;
+  wire [1:0] cand_class;
+  wire cand_sub;
+  wire [`LH_A_W-1:0] cand_addr;
+  wire cand_decerr;
+
+  assign cand_valid = wait_valid || rsp_valid;
+  assign {cand_txn, cand_first, cand_last, cand_class, cand_sub, cand_addr, cand_decerr} =
+      wait_valid ? wait_head :
+      {rsp_txn, rsp_first, rsp_last, rsp_class, rsp_sub, rsp_addr, rsp_decerr};
+
+  // allocation when the line's own bank has a free slot and its read queue has room
   wire alloc_bank;
   wire [5:0] alloc_slot;
+  wire [VOQ_IDX_W:0] voq_count[0:SUB-1];
+  wire bank_room;
+  wire alloc;
 
-  assign alloc_bank = (SUB > 1) ? (rsp_sub && !rsp_decerr) : 1'b0;
+  assign alloc_bank = (SUB > 1) ? (cand_sub && !cand_decerr) : 1'b0;
   assign alloc_slot = {alloc_bank, pick[alloc_bank]};
+  assign bank_room = (free_count_reg[alloc_bank] != 6'd0) &&
+                     (cand_decerr || (voq_count[alloc_bank] != VOQ_DEPTH[VOQ_IDX_W:0]));
+  assign alloc = cand_valid && bank_room;
+
+  assign wait_push = rsp_valid && (wait_valid || !bank_room);
+  assign wait_pop = wait_valid && bank_room;
+
+  lh_axi_fifo #(
+      .WIDTH(WAIT_W),
+      .DEPTH(VOQ_DEPTH),
+      .IDX_W(VOQ_IDX_W)
+  ) u_wait (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (wait_push),
+      .push_data ({rsp_txn, rsp_first, rsp_last, rsp_class, rsp_sub, rsp_addr, rsp_decerr}),
+      .pop       (wait_pop),
+      .head_valid(wait_valid),
+      .head_data (wait_head),
+      .count     (wait_count)
+  );
 
   // returns of this port
   reg [1:0] ret_hit;
@@ -139,23 +187,23 @@ module lh_axi_rob #(
       end
     end
 
-    if (rsp_valid) begin
+    if (alloc) begin
       busy_next[alloc_slot] = 1'b1;
-      returned_next[alloc_slot] = rsp_decerr;
+      returned_next[alloc_slot] = cand_decerr;
       link_next[alloc_slot] = 1'b0;
       err_next[alloc_slot] = 1'b0;
-      decerr_next[alloc_slot] = rsp_decerr;
-      first_next[alloc_slot] = rsp_first;
-      if (!rsp_first) begin
+      decerr_next[alloc_slot] = cand_decerr;
+      first_next[alloc_slot] = cand_first;
+      if (!cand_first) begin
         link_next[prev_reg] = 1'b1;
       end
     end
 
     for (b = 0; b < 2; b = b + 1) begin
       free_count_next[b] = free_count_reg[b];
-      if (rsp_valid && (alloc_bank == b[0]) && !(r_free && (r_free_slot[5] == b[0]))) begin
+      if (alloc && (alloc_bank == b[0]) && !(r_free && (r_free_slot[5] == b[0]))) begin
         free_count_next[b] = free_count_reg[b] - 6'd1;
-      end else if (!(rsp_valid && (alloc_bank == b[0])) && r_free && (r_free_slot[5] == b[0])) begin
+      end else if (!(alloc && (alloc_bank == b[0])) && r_free && (r_free_slot[5] == b[0])) begin
         free_count_next[b] = free_count_reg[b] + 6'd1;
       end
     end
@@ -185,27 +233,25 @@ module lh_axi_rob #(
   end
 
   always @(posedge clk) begin
-    if (rsp_valid) begin
-      owner_reg[alloc_slot] <= rsp_txn;
+    if (alloc) begin
+      owner_reg[alloc_slot] <= cand_txn;
       prev_reg <= alloc_slot;
-      if (!rsp_first) begin
+      if (!cand_first) begin
         next_reg[prev_reg] <= alloc_slot;
       end
     end
   end
 
   // read queues
-  wire [VOQ_IDX_W:0] voq_count[0:SUB-1];
   wire [SUB-1:0] voq_has;
-  reg [2:0] room_min;
 
   generate
     for (g = 0; g < SUB; g = g + 1) begin : g_voq
       wire push;
       wire [`LH_RQ_W-1:0] record;
 
-      assign push   = rsp_valid && !rsp_decerr && (alloc_bank == g);
-      assign record = {rsp_addr, alloc_slot[SLOT_W-1:0], rsp_class};
+      assign push   = alloc && !cand_decerr && (alloc_bank == g);
+      assign record = {cand_addr, alloc_slot[SLOT_W-1:0], cand_class};
 
       lh_axi_fifo #(
           .WIDTH(`LH_RQ_W),
@@ -226,20 +272,11 @@ module lh_axi_rob #(
     end
   endgenerate
 
-  // room in every subchannel, saturated at three
-  always @(*) begin
-    room_min = 3'd3;
-    for (b = 0; b < SUB; b = b + 1) begin
-      if (free_count_reg[b] < {3'd0, room_min}) begin
-        room_min = free_count_reg[b][2:0];
-      end
-      if ((VOQ_DEPTH[2:0] - voq_count[b]) < room_min) begin
-        room_min = VOQ_DEPTH[2:0] - voq_count[b];
-      end
-    end
-  end
+  // map credit is the free space of the wait queue, saturated at three
+  wire [VOQ_IDX_W:0] wait_space;
 
-  assign room = room_min[1:0];
+  assign wait_space = VOQ_DEPTH[VOQ_IDX_W:0] - wait_count;
+  assign room = (wait_space > 3'd3) ? 2'd3 : wait_space[1:0];
 
   // rob banks
   wire [`LH_LINE_W-1:0] bank_data[0:SUB-1];
@@ -281,17 +318,17 @@ module lh_axi_rob #(
   endgenerate
 
   // events to the transaction table
-  assign head_valid = rsp_valid && rsp_first;
-  assign head_txn = rsp_txn;
+  assign head_valid = alloc && cand_first;
+  assign head_txn = cand_txn;
   assign head_slot = alloc_slot;
-  assign alloc_last_valid = rsp_valid && rsp_last;
-  assign alloc_last_txn = rsp_txn;
+  assign alloc_last_valid = alloc && cand_last;
+  assign alloc_last_txn = cand_txn;
   assign ready_valid[0] = ret_hit[0] && first_reg[ret_index[0]];
   assign ready_valid[1] = ret_hit[1] && first_reg[ret_index[1]];
-  assign ready_valid[2] = rsp_valid && rsp_first && rsp_decerr;
+  assign ready_valid[2] = alloc && cand_first && cand_decerr;
   assign ready_txn[5:0] = owner_reg[ret_index[0]];
   assign ready_txn[11:6] = owner_reg[ret_index[1]];
-  assign ready_txn[17:12] = rsp_txn;
+  assign ready_txn[17:12] = cand_txn;
 
   // slot status for r
   generate
@@ -304,6 +341,6 @@ module lh_axi_rob #(
   assign slot_link = link_reg;
   assign slot_err = err_reg;
   assign slot_decerr = decerr_reg;
-  assign voq_empty = ~|voq_has;
+  assign voq_empty = ~|voq_has && !wait_valid;
 
 endmodule

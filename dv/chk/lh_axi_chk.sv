@@ -323,7 +323,7 @@ bind lh_axi lh_axi_chk #(
     .rob_busy      (u_rob.busy_reg),
     .rob_returned  (u_rob.returned_reg),
     .rob_decerr    (u_rob.decerr_reg),
-    .rob_alloc     (u_rob.rsp_valid),
+    .rob_alloc     (u_rob.alloc),
     .rob_alloc_slot(u_rob.alloc_slot),
     .rob_free      (u_rob.r_free),
     .rob_free_slot (u_rob.r_free_slot),
