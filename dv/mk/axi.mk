@@ -15,3 +15,4 @@ $(eval $(call vtest,lh_axi_reduced,tb_lh_axi,$(AXI_SRC),+test=random +seed=20,+d
 $(eval $(call vtest,lh_axi_rules,tb_lh_axi,$(AXI_SRC),+test=rules +seed=21))
 $(eval $(call vtest,lh_axi_rd_free,tb_lh_axi,$(AXI_SRC),+test=rd_free +seed=22))
 $(eval $(call vtest,lh_axi_wdb_stall,tb_lh_axi,$(AXI_SRC),+test=wdb_stall +seed=23))
+$(eval $(call vtest,lh_axi_rob_sub,tb_lh_axi,$(AXI_SRC),+test=rob_sub +seed=24))

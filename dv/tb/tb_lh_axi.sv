@@ -240,6 +240,7 @@ module tb_lh_axi;
   int transient_err_pct;
   bit bad_lines;
   bit ret_hold;
+  bit ret_hold_sub[Subs];
   bit rd_hold;
   bit wr_hold;
   bit tb_clear;
@@ -999,7 +1000,7 @@ module tb_lh_axi;
 
       // read returns, out of order among the lines that are due
       eligible.delete();
-      if (!ret_hold) begin
+      if (!ret_hold && !ret_hold_sub[s]) begin
         foreach (ret_pool[s][i]) begin
           if (ret_pool[s][i].due <= cycle && ret_pool[s][i].hold_until <= cycle)
             eligible.push_back(i);
@@ -1619,6 +1620,59 @@ module tb_lh_axi;
     random_traffic(200, 30, 6);
   endtask
 
+  // one ROB bank full of lines whose returns are held, while single-line reads of other IDs to
+  // the other subchannel complete past them
+  task automatic test_rob_sub();
+    axi_burst b;
+    longint unsigned base;
+    longint start;
+    longint done_before;
+    int passing;
+    int completed;
+    ret_delay_min = 3;
+    ret_delay_max = 12;
+    rd_ready_pct = 100;
+    rready_pct = 100;
+    gap_pct = 0;
+    passing = 4 * `LH_ROB_SLOTS;
+    base = (gen.region_low & ~64'd63) + 64;
+    if (Subs < 2) begin
+      fail("the test needs two subchannels");
+      return;
+    end
+    for (int s = 0; s < Subs; s++) begin
+      ret_hold_sub[s] = 1'b1;
+      for (int k = 0; k < `LH_ROB_SLOTS; k++)
+        issue(make_burst(1'b0, 8'h3a, (base + 2 * k + s) << 6, 1, 6, `LH_BURST_INCR, 0, 0));
+      start = cycle;
+      while (slot_count[s] != `LH_ROB_SLOTS && cycle - start < 2000) @(negedge clk);
+      if (slot_count[s] != `LH_ROB_SLOTS)
+        fail($sformatf("ROB bank %0d holds %0d lines with its returns held", s, slot_count[s]));
+
+      done_before = stat_bursts_done;
+      for (int k = 0; k < passing; k++) begin
+        int kind;
+        kind = (k % 4 == 3) ? `LH_BURST_FIXED : `LH_BURST_INCR;
+        b = make_burst(1'b0, 8'h40 + k % 8, (base + 2 * (`LH_ROB_SLOTS + k) + 1 - s) << 6,
+                       (kind == `LH_BURST_FIXED) ? 4 : 1, 6, kind, 0, 0);
+        issue(b);
+      end
+      start = cycle;
+      while (stat_bursts_done - done_before < passing && cycle - start < 4000) @(negedge clk);
+      completed = int'(stat_bursts_done - done_before);
+      $display("ROB bank %0d full and held: %0d of %0d reads to subchannel %0d complete in %0d cycles",
+               s, completed, passing, 1 - s, cycle - start);
+      if (completed != passing)
+        fail($sformatf("only %0d of %0d reads to subchannel %0d passed the full ROB bank %0d",
+                       completed, passing, 1 - s, s));
+      if (slot_count[s] != `LH_ROB_SLOTS)
+        fail($sformatf("ROB bank %0d lost its held lines (%0d)", s, slot_count[s]));
+      ret_hold_sub[s] = 1'b0;
+      drain(20000);
+    end
+    random_traffic(300, 30, 8);
+  endtask
+
   // one read held in the back end while four tables' worth of reads of other IDs pass it
   task automatic test_rd_free();
     axi_burst b;
@@ -2070,7 +2124,10 @@ module tb_lh_axi;
     w_stop = 1'b0;
     qos_churn = 1'b0;
     throttle_last = -1;
-    for (int s = 0; s < Subs; s++) slot_peak[s] = 0;
+    for (int s = 0; s < Subs; s++) begin
+      slot_peak[s] = 0;
+      ret_hold_sub[s] = 1'b0;
+    end
     set_defaults();
     rst_n = 1'b0;
     tb_clear = 1'b1;
@@ -2096,6 +2153,7 @@ module tb_lh_axi;
       "bursts": test_bursts();
       "rob_deadlock": test_rob_deadlock();
       "rd_free": test_rd_free();
+      "rob_sub": test_rob_sub();
       "throughput": test_throughput();
       "rob_full": test_rob_full();
       "wdb_full": test_wdb_full();
