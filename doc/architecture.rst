@@ -111,7 +111,9 @@ A port's WDB has one read port, so a port offers a write VOQ head to one
 subchannel per cycle. When both of its write VOQs have a head, the offer
 alternates between them each cycle. When only one has a head, it is offered
 every cycle. The WDB line and strobes of the write taken in cycle n are on
-``wr_data`` in cycle n+1, and the WDB slot is free from cycle n+2.
+``wr_data`` in cycle n+1. The slot is released in cycle n, because the read has
+already been issued. The splitter can describe a new line in it in cycle n+1,
+and a W beat writes it in cycle n+2 at the earliest.
 
 A read line request is placed in a VOQ only with a ROB slot of that
 subchannel's bank. A full-line write counts as complete for B when the
@@ -124,8 +126,9 @@ outstanding) and the map requests of the read and write lanes (``map_valid``,
 ``map_line``), whose decoded results (``map_rsp_valid``, ``map_rsp_sub``,
 ``map_rsp_addr``, ``map_rsp_decerr``) come back from the lane's ``lh_map``
 exactly two cycles later. The
-port keeps credits so that every map request has room in its VOQ when it
-returns.
+port keeps credits so that every map response has a place when it returns. A
+write line has room in its write VOQ, and a read line has room in the port's
+read wait queue.
 
 Back end interfaces
 -------------------
@@ -156,8 +159,15 @@ two banks of 32 (one bank per subchannel), a write transaction table of 32
 entries and a WDB of 32 lines with strobes. The AR and AW channels each take one
 burst per cycle into the tables. A splitter turns the oldest unsplit burst of
 each direction into one line request per cycle, which goes through
-``lh_map``. Reads take a ROB slot in AR order as they are split, so a line is
-never issued without a place for its data. R reads the ROB. It starts a burst
+``lh_map``. A read line leaves the map into a wait queue of four entries and
+takes a slot of its own subchannel's ROB bank when that bank has a free slot and
+the subchannel's read VOQ has room. Only the head of the wait queue can take a
+slot, or the map response itself when the queue is empty, so ROB slots are
+taken in AR order within each bank, and a line is never issued without a place
+for its data. A full bank holds back only the lines queued behind one of its
+own lines, and reads to the other subchannel go on while the head of the queue
+is not for the full bank. The map credit of the read lane is the free space in
+the wait queue. R reads the ROB. It starts a burst
 only when every line of the burst holds a ROB slot, except the port's oldest
 undelivered burst, whose missing lines are next in slot order. This avoids the
 deadlock in which a younger burst holds the last slots of a bank while an older
@@ -184,10 +194,19 @@ completed and it holds all its slots or is the oldest undelivered burst.
 Same-ID order holds because a burst is never eligible before its predecessor
 completes.
 
-W beats are written into the WDB line that the splitter allocates for the
-current line of the oldest write burst. The WDB is read when the line is
-inserted. B responses are queued in AW order and leave when every line of the
-burst is complete.
+The write splitter takes the oldest write burst that is not yet split and
+describes one line per cycle. Each line gets the lowest free WDB slot, and its
+descriptor (line address, transaction, class and slot) is placed in a slot
+queue of 32 entries, one per WDB line. The line count and wrap mask of a burst
+are computed at AW, as for reads. W fills the line at the fill pointer of the
+queue, so WREADY is high only while a described line waits for data, and W
+never holds data for a burst whose AW has not been accepted. When a beat closes
+its line, the line's partial flag is written beside its descriptor and the fill
+pointer moves on. The map takes filled lines from the head of the queue. The
+queue is as deep as the WDB, so every WDB line can hold data while insertion is
+held back, and the map credit, which covers only the write VOQs, never holds W
+off. The WDB is read when the line is inserted. B responses are queued in AW
+order and leave when every line of the burst is complete.
 
 The record of a read burst (ID, address, length, size, burst type, class, line
 count and wrap mask, 76 bits) is written at AR into three copies of
@@ -291,10 +310,12 @@ slots are taken holds its VOQ head at the limit as before. The subchannel's
 queue group stays clocked while a slot is taken, because the slots count
 against ``idle``.
 
-The map credit of a port is the smaller room of its two subchannels, so a port
-whose VOQ to one subchannel is full stops sending lines to the other one too.
-This is a head-of-line effect across subchannels. It is not removed, because
-the subchannel of a line is known only after the map, and with the hold slots a
+The write map credit of a port is the smaller room of its two write VOQs, so
+a port whose write VOQ to one subchannel is full stops sending write lines to
+the other one too. Read lines have the same head-of-line effect one stage
+later, when the head of the read wait queue waits for room in its own
+subchannel. It is not removed, because the subchannel of a line is known only
+after the map and lines take ROB slots in AR order, and with the hold slots a
 port reaches it only with four queue entries, four held requests and four VOQ
 entries in one bank. The throttle holds only its own port and has no bank
 condition.
