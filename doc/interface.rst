@@ -265,7 +265,9 @@ Clearing ``CTRL.ENABLE`` stops every port from accepting a new AR or AW.
 Transactions already accepted complete, and W beats of accepted write bursts are
 still taken. A port takes W beats only for a write burst whose AW it has
 accepted in an earlier cycle, so WREADY stays low while no accepted burst waits
-for data.
+for data. While its write lines cannot be inserted, a port takes W data for up
+to 32 lines. A read line waits only for room in the reorder buffer bank of its
+own subchannel, and the lines behind it in AR order wait with it.
 
 Every clock-gate enable is held high while ``rst_n`` is low, so a reset reaches
 every flop of a gated group. This is why reset must last 16 cycles.
