@@ -192,23 +192,27 @@ formal-model-sim:
 synth:
 	syn/synth.sh
 
-# one unit alone, for example make synth-unit UNIT=lh_bank
+# one unit alone, for example make synth-unit UNIT=lh_bank; LH_UNIT_SIZE=reduced
+# builds a unit of syn/sizes.mk at its reduced size
 synth-unit:
 	@test -n "$(UNIT)" || (echo "synth-unit needs UNIT"; exit 1)
 	LH_UNIT=$(UNIT) syn/synth.sh
 
-# layout unit by unit at full size, for example make pnr UNIT=lh_ref, outside CI;
-# without UNIT every unit of PNR_UNITS in turn, then one table. The list holds
-# the units of up to 40,000 cells, because lh_axi, lh_mit and lh_sched are
-# larger than the flow routes on the build machine.
-PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr lh_rh lh_bank lh_ecc
+# layout unit by unit, for example make pnr UNIT=lh_ref, outside CI; without
+# UNIT every unit of PNR_UNITS in turn, then one table. The units of
+# syn/sizes.mk are past the 40,000 cells that the flow routes on the build
+# machine, so they are laid out at their reduced sizes.
+include syn/sizes.mk
+PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr lh_rh lh_bank lh_ecc lh_axi lh_mit lh_sched
+pnr_size = $(if $(filter $(1),$(LH_REDUCED_UNITS)),reduced,full)
+pnr_layout = $(1)$(if $(filter $(1),$(LH_REDUCED_UNITS)),_reduced)
 pnr:
 	@if [ -n "$(UNIT)" ]; then \
-		LH_UNIT=$(UNIT) syn/pnr.sh; \
+		LH_UNIT=$(UNIT) LH_UNIT_SIZE=$(call pnr_size,$(UNIT)) syn/pnr.sh; \
 	else \
 		status=0; \
-		for unit in $(PNR_UNITS); do LH_UNIT=$$unit syn/pnr.sh || status=1; done; \
-		python3 syn/pnr_report.py $(BUILD) $(PNR_UNITS) || status=1; \
+		$(foreach unit,$(PNR_UNITS),LH_UNIT=$(unit) LH_UNIT_SIZE=$(call pnr_size,$(unit)) syn/pnr.sh || status=1;) \
+		python3 syn/pnr_report.py $(BUILD) $(foreach unit,$(PNR_UNITS),$(call pnr_layout,$(unit))) || status=1; \
 		exit $$status; \
 	fi
 

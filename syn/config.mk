@@ -1,5 +1,5 @@
 # OpenROAD-flow-scripts configuration of Lehira-DMC on ASAP7.
-# Used by `make synth` (full build) and later by `make pnr` (reduced build).
+# Used by `make synth`, `make synth-unit` and `make pnr`.
 #
 # LH_BUILD is the one variable that chooses the design and the build:
 #   full     lh_top, two subchannels, two ranks, 8 bank groups (default)
@@ -12,6 +12,19 @@ ifeq ($(filter full reduced,$(LH_BUILD)),)
 $(error LH_BUILD must be full or reduced, not '$(LH_BUILD)')
 endif
 
+# one unit (LH_UNIT) at its full size or at the reduced size of syn/sizes.mk
+include $(LH_ROOT)/syn/sizes.mk
+LH_UNIT_SIZE ?= full
+ifeq ($(filter full reduced,$(LH_UNIT_SIZE)),)
+$(error LH_UNIT_SIZE must be full or reduced, not '$(LH_UNIT_SIZE)')
+endif
+ifeq ($(LH_UNIT_SIZE),reduced)
+ifeq ($(filter $(LH_UNIT),$(LH_REDUCED_UNITS)),)
+$(error no reduced size of unit '$(LH_UNIT)' in syn/sizes.mk)
+endif
+LH_SIZE_DEFINES = $(LH_REDUCED_DEFINES_$(LH_UNIT))
+endif
+
 export PLATFORM         = asap7
 export DESIGN_NAME      = lh_top
 export DESIGN_NICKNAME  = lehira_$(LH_BUILD)
@@ -19,7 +32,7 @@ export DESIGN_NICKNAME  = lehira_$(LH_BUILD)
 # the file list is rtl/lh_top.f, so new units need no change here
 export VERILOG_FILES        = $(addprefix $(LH_ROOT)/,$(shell grep -v '^\#' $(LH_ROOT)/rtl/lh_top.f))
 export VERILOG_INCLUDE_DIRS = $(LH_ROOT)/rtl
-export VERILOG_DEFINES      = -DLH_ASAP7_RAM $(if $(filter reduced,$(LH_BUILD)),-DLH_REDUCED)
+export VERILOG_DEFINES      = -DLH_ASAP7_RAM $(if $(filter reduced,$(LH_BUILD)),-DLH_REDUCED) $(LH_SIZE_DEFINES)
 export SDC_FILE             = $(LH_ROOT)/syn/lehira.sdc
 
 export SYNTH_HDL_FRONTEND = slang

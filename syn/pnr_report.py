@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Layout figures of make pnr, one table row per unit.
 
-Usage: pnr_report.py BUILD_DIR UNIT...
+Usage: pnr_report.py BUILD_DIR LAYOUT...
 
-Reads, for each unit, BUILD_DIR/pnr_UNIT/reports/asap7/unit_UNIT/base/
+A layout is a unit name (lh_csr), or the unit name with _reduced for a unit
+laid out at its reduced size of syn/sizes.mk (lh_sched_reduced). Reads, for
+each layout, BUILD_DIR/pnr_LAYOUT/reports/asap7/unit_LAYOUT/base/
 lh_pnr_summary.txt (syn/pnr_sta.tcl) and 5_route_drc.rpt, and the detailed
-router's log 5_2_route.log. A missing report or figure, or a line of the
+router's log 5_2_route.log. A layout that names no module of rtl/ is an error. A missing report or figure, or a line of the
 summary or of the DRC report that no rule accepts, is an error (status 1).
 A unit with an unrouted net, a router DRC violation or a negative slack
 fails (status 2).
@@ -90,6 +92,16 @@ def parse_route_log(path):
     return last
 
 
+def unit_size(root, layout):
+    """(unit, size) of a layout name, checked against the rtl folder"""
+    unit, size = layout, "full"
+    if layout.endswith("_reduced"):
+        unit, size = layout[: -len("_reduced")], "reduced"
+    if not os.path.isfile(os.path.join(root, "rtl", f"{unit}.v")):
+        raise ReportError(f"no unit {unit} in rtl/")
+    return unit, size
+
+
 def unit_row(build, unit):
     name = f"unit_{unit}"
     work = os.path.join(build, f"pnr_{unit}")
@@ -113,22 +125,24 @@ def main(argv):
         print(__doc__.strip().splitlines()[2], file=sys.stderr)
         return 1
     build = argv[1]
-    header = ("unit", "cells", "macros", "area um2", "nets", "unrouted", "DRC",
+    root = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+    header = ("unit", "size", "cells", "macros", "area um2", "nets", "unrouted", "DRC",
               "setup WC", "hold WC", "setup BC", "hold BC", "result")
     print(" | ".join(header))
     status = 0
-    for unit in argv[2:]:
+    for layout in argv[2:]:
         try:
-            v = unit_row(build, unit)
+            unit, size = unit_size(root, layout)
+            v = unit_row(build, layout)
         except ReportError as error:
-            print(f"{unit} | error: {error}")
+            print(f"{layout} | error: {error}")
             status = 1
             continue
         slacks = [v[f"{check}_{corner}"][0] for corner in CORNERS for check in ("setup", "hold")]
         met = v["unrouted"] == 0 and v["drc"] == 0 and all(s >= 0 for s in slacks)
         if not met and status == 0:
             status = 2
-        row = [unit, str(v["cells"]), str(v["macros"]), f"{v['area']:.1f}", str(v["nets"]),
+        row = [unit, size, str(v["cells"]), str(v["macros"]), f"{v['area']:.1f}", str(v["nets"]),
                str(v["unrouted"]), str(v["drc"])] + [slack(s) for s in slacks]
         row.append("met" if met else "not met")
         print(" | ".join(row))

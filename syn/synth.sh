@@ -3,6 +3,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 export LH_BUILD=${LH_BUILD:-full}
+export LH_UNIT_SIZE=${LH_UNIT_SIZE:-full}
 unit=${LH_UNIT:-}
 
 # the speed script's run has its own folder, so both results can be kept
@@ -11,7 +12,8 @@ if [ "${ABC_AREA:-1}" = 0 ]; then suffix=_speed; fi
 
 if [ -n "$unit" ]; then
   name=unit_$unit
-  work=${SYN_WORK:-$root/build/synth_${LH_BUILD}_$unit$suffix}
+  if [ "$LH_UNIT_SIZE" = reduced ]; then name=${name}_reduced; fi
+  work=${SYN_WORK:-$root/build/synth_${LH_BUILD}_${name#unit_}$suffix}
 else
   name=lehira_$LH_BUILD
   work=${SYN_WORK:-$root/build/synth_$LH_BUILD}
@@ -19,7 +21,7 @@ fi
 mkdir -p "$work"
 cd "$work"
 orfs=(make --no-print-directory -f "$FLOW_HOME/Makefile"
-      DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" LH_BUILD="$LH_BUILD")
+      DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" LH_BUILD="$LH_BUILD" LH_UNIT_SIZE="$LH_UNIT_SIZE")
 reports=$work/reports/asap7/$name/base
 results=$work/results/asap7/$name/base
 
