@@ -65,7 +65,7 @@ GATE_TOP_MODE ?= random
 GATE_TOP_CELLS ?= plain
 GATE_TOP_TIMEOUT ?= 7200
 GATE_TOP_SRC = $(filter-out dv/chk/% $(TOP_RTL),$(TOP_SRC))
-GATE_TOP_VFLAGS = $(GATE_VFLAGS) -Idv/tb --output-groups 24 --output-split-cfuncs 1000 \
+GATE_TOP_VFLAGS = $(GATE_VFLAGS) -Idv/tb --output-groups 24 --output-split-cfuncs 1000 --stats \
 	+define+LH_REDUCED +define+LH_GATE
 
 # gate_top(test, design): build tb_lh_top against the design files and run the mode
@@ -79,12 +79,26 @@ $(subst _,-,$(1)):
 		grep -q PASS $(BUILD)/results/$(1)
 endef
 
+# Verilator inlines a module of one instance, and read_slang gives every instance a module of
+# its own, so the netlist is built as one flat module unless its larger modules are
+# hierarchical blocks (GATE_TOP_HIER=1, the default). dv/gate/lh_gate_netlist.py renames the
+# modules, merges those of the same body and lists the blocks in hier.vlt.
+GATE_TOP_HIER ?= 1
+GATE_TOP_HIER_CELLS ?= 2000
+GATE_TOP_DESIGN = $(if $(filter 1,$(GATE_TOP_HIER)),--hierarchical $(BUILD)/gate_top/hier.vlt $(BUILD)/gate_top/netlist.v,$(GATE_NETLIST))
+
 # the source lists of dv/mk/top.mk are read when the recipe runs
 $(eval $(call gate_top,gate_top_rtl,$$(TOP_RTL)))
-$(eval $(call gate_top,gate_top,$(GATE_NETLIST) $$(if $$(filter stock,$$(GATE_TOP_CELLS)),$$(ASAP7_CELLS),$$(GATE_CELLS)) \
+$(eval $(call gate_top,gate_top,$$(GATE_TOP_DESIGN) $$(if $$(filter stock,$$(GATE_TOP_CELLS)),$$(ASAP7_CELLS),$$(GATE_CELLS)) \
 	dv/models/fakeregfile_*.v))
 
-gate-top: gate-netlist $(if $(filter stock,$(GATE_TOP_CELLS)),,gate-cells)
+gate-top: gate-netlist $(if $(filter stock,$(GATE_TOP_CELLS)),,gate-cells) $(if $(filter 1,$(GATE_TOP_HIER)),gate-top-netlist)
+
+.PHONY: gate-top-netlist
+gate-top-netlist: gate-netlist
+	@mkdir -p $(BUILD)/gate_top
+	@python3 dv/gate/lh_gate_netlist.py $(GATE_NETLIST) --min-cells $(GATE_TOP_HIER_CELLS) \
+		--output $(BUILD)/gate_top/netlist.v --config $(BUILD)/gate_top/hier.vlt
 
 .PHONY: gate-netlist
 gate-netlist:
