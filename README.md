@@ -124,7 +124,7 @@ in `build/ci`, and `make test` lists its longest builds and runs from
 | `make formal-full` | `make formal`, then the whole-scheduler starvation bound, which is not proved (see the starvation known issue) and so stays out of CI | no |
 | `make model` | the Murphi models of the ordering rules and the tracker pipeline (needs rumur) | no |
 | `make synth`, `make synth-unit UNIT=NAME` | ASAP7 synthesis and slow-corner timing of the block or one unit (needs `FLOW_HOME`) | no |
-| `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow | no |
+| `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow, lh_axi, lh_mit and lh_sched at reduced sizes | no |
 | `make gate`, `make gate-reset`, `make gate-top`, `make gate-NAME` | gate-level tests of the reduced netlist and of routed units | no |
 | `make benign-replay` | the tracker C model over recorded ACT streams | no |
 
@@ -155,12 +155,30 @@ uses the same flow with `syn/unit.sdc`, which gives each input and output
 `make pnr` places and routes the block unit by unit, because the reduced
 build has 560,474 cells (`make synth LH_BUILD=reduced`), far past 40,000 and
 past what the flow routes on the build machine (about 30,000 cells an hour,
-and 18 GB at 60,000 cells). Each unit is synthesized at its full-build size
-and taken through the stock flow (floorplan, placement, clock tree, routing
-and final report) under `syn/config.mk` and `syn/unit.sdc`. `make pnr` lays
-out every unit of up to 40,000 cells (lh_map, lh_ref, lh_phy, lh_csr, lh_rh,
-lh_bank and lh_ecc) and prints a table. lh_axi, lh_mit and lh_sched are past
-that size and are not laid out. `syn/pnr_report.py` reads each unit's reports
+and 18 GB at 60,000 cells). The units of up to 40,000 cells (lh_map, lh_ref,
+lh_phy, lh_csr, lh_rh, lh_bank and lh_ecc) are synthesized at their
+full-build size. lh_axi, lh_mit and lh_sched are larger, so `make pnr` builds
+them at the reduced sizes of `syn/sizes.mk`, which keep every part of the
+unit and shrink only its queues, tables and bank count. Their work folders
+and table rows carry the suffix `_reduced`, and `make synth-unit UNIT=NAME
+LH_UNIT_SIZE=reduced` synthesizes them at the same size. Each unit is taken
+through the stock flow (floorplan, placement, clock tree, routing and final
+report) under `syn/config.mk` and `syn/unit.sdc`. `make pnr` lays out the ten
+units in turn and prints one table.
+
+| unit | reduced size | defines |
+|---|---|---|
+| lh_axi | one subchannel (one ROB bank and one write lane), tables of full size | `LH_REDUCED` |
+| lh_mit | 8 banks (one rank, 2 bank groups), 4 entries per bank | `LH_REDUCED` |
+| lh_sched | 8 banks, 16 read and 8 write entries, every picker, age matrix and the insertion stage | `LH_REDUCED`, `LH_RQ_DEPTH` 16, `LH_WQ_DEPTH` 8 |
+
+In the reduced build each lh_mit has 14,913 cells, each lh_axi 55,939 to
+56,553 and lh_sched 220,430 (`make synth LH_BUILD=reduced`), so lh_axi stays
+past 40,000 at its reduced size. Its read and write transaction tables
+(`LH_RD_TXNS` 64, `LH_WR_TXNS` 32) are fixed in `rtl/lh_defs.vh`, and the
+read table's index width is fixed at 6 bits in `lh_axi_ar`, so a smaller
+table needs these made overridable in the RTL. The reduced lh_sched has not
+been synthesized. `syn/pnr_report.py` reads each unit's reports
 and fails on a missing report or figure, a line it cannot read, an unrouted
 net, a router DRC violation or a negative slack. Setup and hold are timed at
 the slow (WC) and fast (BC) corners with parasitics from the routed layout,
@@ -197,6 +215,19 @@ input value for combinational cells and over 4,000 random steps for
 sequential ones. The flop with both asynchronous set and reset
 (`DFFASRHQNx1`) has no plain model, so a netlist that uses it fails to build.
 `GATE_TOP_CELLS=stock` builds with the stock models.
+
+The reduced netlist keeps its hierarchy (87 modules, every module above
+1,000 NAND2 equivalents kept by the flow), but read_slang gives each
+instance a module of its own, named after its instance path. Every module
+then has one instance, and Verilator inlines all of them into one flat
+module. `make gate-top` therefore first runs `dv/gate/lh_gate_netlist.py`,
+which gives the modules plain names, merges the modules whose bodies are the
+same text (36 of the 87, for example the four R output FIFOs and two of the
+four read tables), and makes every remaining module of 2,000 cells or more a
+hierarchical block of Verilator (35 blocks holding 412,041 cells), so each
+block is verilated on its own. `GATE_TOP_HIER=0` builds the netlist as
+before. Every build writes Verilator's statistics, with the time of each
+stage, to `Vtb_lh_top__stats.txt`.
 
 ## Results
 
@@ -286,8 +317,8 @@ machine (3.8 GB).
 |---|---|---|---|
 | worst setup slack at 320 MHz, slow corner, full build | 0 or more | +213.0 ps, no failing endpoint (was -212.4 ps on the APB read path before the registered response) | `make synth` |
 | cells and area, full build | none set | 1,424,458 cells, 204,519.3 um2 with 270 tiles | `make synth` |
-| worst setup slack, reduced build | 0 or more | +221.0 ps, no failing endpoint | `make synth LH_BUILD=reduced` |
-| cells and area, reduced build | none set | 560,474 cells, 87,568.0 um2 with 166 tiles | `make synth LH_BUILD=reduced` |
+| worst setup slack, reduced build | 0 or more | +221.0 ps, no failing endpoint, before the starvation changes (not timed since) | `make synth LH_BUILD=reduced` |
+| cells and area, reduced build | none set | 561,419 cells, 87,700.5 um2 (560,474 cells and 87,568.0 um2 before the starvation changes) | `make synth LH_BUILD=reduced` |
 | lh_sched, one copy | 0 or more | -21.0 ps, 9 failing endpoints from the `ref_urgent` input through the read queue's ACT pick to the row field of `cmd0`; 321,295 cells, 37,381.5 um2 with 13 tiles (not met) | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | 0 or more | +217.4 ps; 128,438 cells, 14,863.9 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_bank, one copy | 0 or more | +502.7 ps; 35,429 cells, 4,242.0 um2 | `make synth-unit UNIT=lh_bank` |
@@ -340,7 +371,7 @@ Gate-level tests:
 | lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052 | not run, no layout | `make gate-lh_csr` |
 | plain cell models against the stock ones | 201 ASAP7 RVT cells | Verilator 5.052 | passes, no mismatch | `make gate-cells` |
 | top-level mode `random` (256 bursts, 3,366 cycles) | reduced-build RTL with `LH_GATE` | Verilator 5.052 | passes, 153 s build and 1.9 s run | `make gate-top-rtl` |
-| top-level mode `random` | reduced build, 560,308 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, neither of two builds finished (14 and 35 minutes at 5.0 GB on one core with no output) | `make gate-top` |
+| top-level mode `random` | reduced build, 560,308 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, neither of two flat builds finished (14 and 35 minutes at 5.0 GB on one core with no output), the hierarchical build has not been run | `make gate-top` |
 
 The same reset testbench passes on the reduced-build RTL in Icarus (no
 unknown control output in 256 cycles), which was run by hand to check the
@@ -361,6 +392,14 @@ second was stopped by hand after 35 minutes on a machine with memory to
 spare. No C++ was written, so nothing of the netlist was simulated. Which
 Verilator stage takes the time is not known, and a build that keeps the
 netlist's hierarchy has not been tried.
+The hierarchical build of 561,419 cells has not been run either, because the
+shared machine had less than 8 GB free from the end of the synthesis until
+this release.
+
+A third lh_csr layout, at full size with the present constraints, was killed
+by the kernel out of memory in detailed routing (30% done with 597
+violations, 28.5 minutes, 4.9 GB) while other jobs filled the machine, so
+lh_csr has no figures.
 
 ## Known issues
 
