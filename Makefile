@@ -28,17 +28,38 @@ endif
 TESTS :=
 XFAIL_FILE := dv/known_issues.txt
 
-# vtest(name, top, sources, plusargs, extra verilator flags): one self-checking simulation
+# The runtime library of Verilator is compiled once per set of flags and copied into every later
+# build from the object cache (OBJCACHE_SCOPE=global). Mutant builds set both variables and cache
+# every object.
+OBJCACHE ?= $(CURDIR)/scripts/objcache.sh
+MUTANT_OBJCACHE ?= $(CURDIR)/$(BUILD)/objcache
+OBJCACHE_SCOPE ?= global
+export OBJCACHE MUTANT_OBJCACHE OBJCACHE_SCOPE
+
+# vbuild(build, top, sources, extra verilator flags): one testbench binary
 # sources name rtl files as $(RTLDIR)/file.v so that mutants can swap the rtl folder
-define vtest
-TESTS += $(1)
+define vbuild
 $(BUILD)/$(1)/V$(2): $(3) $(RTLDIR)/lh_defs.vh
 	@mkdir -p $(BUILD)/$(1)
-	@scripts/timed.sh $(BUILD)/times/build.$(1) $(VERILATOR) $(VFLAGS) $(5) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3) \
+	@scripts/timed.sh $(BUILD)/times/build.$(1) $(VERILATOR) $(VFLAGS) $(4) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3) \
 		> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+endef
+
+# vtest_shared(name, build, top, plusargs): one run of the binary of another test, with its own
+# log, result and coverage data in $(BUILD)/name
+define vtest_shared
+TESTS += $(1)
 .PHONY: test-$(1)
-test-$(1): $(BUILD)/$(1)/V$(2)
-	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
+test-$(1): $(BUILD)/$(2)/V$(3)
+	@mkdir -p $(BUILD)/$(1)
+	@BUILD=$(BUILD) RUN_LIMIT=$(or $(RUN_LIMIT_$(1)),900) scripts/run_test.sh $(1) $(BUILD)/$(2)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
+endef
+
+# vtest(name, top, sources, plusargs, extra verilator flags): one self-checking simulation
+# with its own binary
+define vtest
+$(call vbuild,$(1),$(2),$(3),$(5))
+$(call vtest_shared,$(1),$(1),$(2),$(4))
 endef
 
 include $(sort $(wildcard dv/mk/*.mk))

@@ -6,10 +6,15 @@ cd "$(dirname "$0")/.."
 # The stages of make lint test elab coverage formal mutants overlap. Lint and elaboration
 # need no results and start at once at normal priority, so that they finish and free their
 # few GB before the top-level C++ compile. The mutant rows start once every unit test has
-# its result and run at low priority beside the top-level runs of make test, so their run
-# limit is raised from 300 to 900 seconds, because a niced run can wait minutes for a core.
-export MUTANT_JOBS=${MUTANT_JOBS:-4}
+# its result and run at low priority beside the top-level runs of make test. Their run limit
+# counts CPU seconds, and the wall-time limit is raised because a niced run can wait long for
+# a core, most of all on two cores, where the top-level runs keep both busy.
+# make test runs one job per core. The mutant rows run in two jobs up to 7 cores and four from
+# 8, because each row's build already runs two compiles.
+cores=$(nproc)
+export MUTANT_JOBS=${MUTANT_JOBS:-$((cores >= 8 ? 4 : 2))}
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
+export MUTANT_WALL=${MUTANT_WALL:-7200}
 logs=build/ci
 rm -rf "$logs" build/units.done
 mkdir -p "$logs"

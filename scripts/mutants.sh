@@ -9,7 +9,9 @@ WAIVERS=dv/mutants/waivers.tsv
 RETIRED=dv/mutants/retired.tsv
 WORK=${MUTANT_WORK:-build/mutants}
 JOBS=${MUTANT_JOBS:-2}
+# the run limit counts CPU seconds, the wall-time limit stops a run that waits without using them
 TIMEOUT=${MUTANT_TIMEOUT:-300}
+WALL=${MUTANT_WALL:-$((TIMEOUT * 3))}
 RESULTS=${MUTANT_RESULTS:-build/results}
 # extra make variables for the mutant builds, which favour build time over simulation speed
 # and leave out coverage
@@ -222,7 +224,7 @@ test_command() {
 build_binary() {
   local bin=$1 rtldir=$2 build=$3 log=$4
   # shellcheck disable=SC2086
-  OBJCACHE=$PWD/scripts/objcache.sh MUTANT_OBJCACHE=$PWD/$WORK/objcache \
+  OBJCACHE=$PWD/scripts/objcache.sh MUTANT_OBJCACHE=$PWD/$WORK/objcache OBJCACHE_SCOPE=all \
     make --no-print-directory BUILD="$build" RTLDIR="$rtldir" JOBS=2 $BUILD_VARS "$bin" > "$log" 2>&1
 }
 
@@ -237,11 +239,15 @@ build_and_run() {
     return
   fi
   # shellcheck disable=SC2086
-  timeout "$TIMEOUT" "$bin" $args > "$log" 2>&1
+  (
+    ulimit -t "$TIMEOUT"
+    exec timeout "$WALL" "$bin" $args
+  ) > "$log" 2>&1
   local rc=$?
+  # 124 from timeout, 152 from SIGXCPU at the CPU limit
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q "^TEST FAILED" "$log"; then
     echo PASS
-  elif [ $rc -eq 124 ]; then
+  elif [ $rc -eq 124 ] || [ $rc -eq 152 ]; then
     echo TIMEOUT
   else
     echo FAIL
@@ -414,21 +420,27 @@ cmd_run() {
   rm -rf "$WORK/base"
 
   # baselines first, so parallel rows never build the same one
-  local test tests bin bins
+  local test tests bin
   tests=$(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE"; done |
     tr ',' '\n' | sort -u)
   for test in $tests; do
     echo "baseline $test $(baseline "$test")"
   done
 
-  # a baseline taken from make test built nothing here, so a binary that several rows build is
-  # built once unmutated before them, and the rows then find every unchanged object in the cache
-  bins=$(for id in "${ids[@]}"; do
+  # A baseline taken from make test built nothing here. Of the rows that build one binary the
+  # first runs ahead of the others, so that they find every object of unchanged rtl in the cache.
+  local id leaders=() rest=() built=" "
+  for id in "${ids[@]}"; do
     test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE" | cut -d, -f1)
-    test_command "$test" rtl "$WORK/base/build" | awk '{ print $2 }'
-  done | sort | uniq -d)
-  [ -z "$bins" ] || printf '%s\n' $bins | xargs -P "$JOBS" -I{} "$0" warm {}
-  printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
+    bin=$(test_command "$test" rtl "$WORK/base/build" | awk '{ print $2 }')
+    if [[ $built == *" $bin "* ]]; then
+      rest+=("$id")
+    else
+      leaders+=("$id")
+      built+="$bin "
+    fi
+  done
+  printf '%s\n' "${leaders[@]}" "${rest[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
 }
 
 # the row's line still holds its old text
@@ -488,10 +500,6 @@ case ${1:-} in
     ;;
   one)
     run_one "$2"
-    ;;
-  warm)
-    build_binary "$2" rtl "$(dirname "$(dirname "$2")")" "$WORK/base/$(basename "$2").warm.log" ||
-      echo "mutants: unmutated $2 does not build" >&2
     ;;
   prove)
     [ $# -eq 2 ] || die "usage: prove ID"

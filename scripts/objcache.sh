@@ -1,6 +1,6 @@
 #!/bin/bash
-# compiler wrapper for mutant builds (OBJCACHE in verilated.mk): an object whose preprocessed
-# source and flags were compiled before is copied from MUTANT_OBJCACHE instead
+# compiler wrapper for test and mutant builds (OBJCACHE in verilated.mk): an object whose
+# preprocessed source and flags were compiled before is copied from MUTANT_OBJCACHE instead
 set -u
 cache=${MUTANT_OBJCACHE:?MUTANT_OBJCACHE is not set}
 args=("$@")
@@ -38,6 +38,12 @@ done
 if [ $compile -eq 0 ] || [ -z "$src" ]; then
   exec "$@"
 fi
+
+# OBJCACHE_SCOPE=global caches only sources outside the build folder, the Verilator runtime,
+# because the generated model differs from build to build and its preprocessing costs time
+if [ "${OBJCACHE_SCOPE:-all}" = global ] && [[ $src != */* ]]; then
+  exec "$@"
+fi
 [ -n "$out" ] || out=$(basename "${src%.*}").o
 
 # the key covers the flags and the source after preprocessing, so a changed header misses
@@ -57,5 +63,6 @@ fi
 
 "$@" || exit $?
 mkdir -p "$cache"
-[ ! -f "${out%.o}.d" ] || cp "${out%.o}.d" "$cache/$key.d"
+# parallel builds fill the cache, so every file is moved into place whole
+[ ! -f "${out%.o}.d" ] || { cp "${out%.o}.d" "$cache/$key.d.$$" && mv "$cache/$key.d.$$" "$cache/$key.d"; }
 cp "$out" "$cache/$key.o.$$" && mv "$cache/$key.o.$$" "$cache/$key.o"

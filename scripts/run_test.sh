@@ -14,9 +14,15 @@ case $(basename "$bin") in
     ;;
 esac
 
-# RUN_LIMIT (seconds) raises the limit for the long tracker runs of dv/mk/top.mk
-"$(dirname "$0")/timed.sh" "${BUILD:-build}/times/run.$name" \
-  timeout ${RUN_LIMIT:-900} "$bin" "$@" "${cov[@]}" > "$out" 2>&1
+# The limit counts CPU seconds, so a run slowed by load or by fewer cores is not stopped early.
+# A run that waits without using the CPU is stopped at three times the limit in wall time.
+# RUN_LIMIT raises the limit for the long tracker runs of dv/mk/top.mk.
+limit=${RUN_LIMIT:-900}
+(
+  ulimit -t "$limit"
+  exec "$(dirname "$0")/timed.sh" "${BUILD:-build}/times/run.$name" \
+    timeout $((limit * 3)) "$bin" "$@" "${cov[@]}"
+) > "$out" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$out" && ! grep -q "^TEST FAILED" "$out"; then
   echo PASS > ${BUILD:-build}/results/$name

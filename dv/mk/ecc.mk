@@ -8,12 +8,7 @@ ECC_FLAGS := -CFLAGS -O0
 $(eval $(call vtest,ecc_vectors,tb_ecc_vectors,dv/tb/tb_ecc_vectors.sv $(ECC_MODEL),,$(ECC_FLAGS)))
 $(eval $(call vtest,lh_ecc,tb_lh_ecc,dv/tb/tb_lh_ecc.sv $(ECC_CHK) $(ECC_RTL) $(ECC_MODEL),,$(ECC_FLAGS)))
 
-TESTS += lh_ecc_mark_change
-.PHONY: test-lh_ecc_mark_change
-test-lh_ecc_mark_change: $(BUILD)/lh_ecc/Vtb_lh_ecc
-	@mkdir -p $(BUILD)/lh_ecc_mark_change
-	@BUILD=$(BUILD) scripts/run_test.sh lh_ecc_mark_change $(BUILD)/lh_ecc/Vtb_lh_ecc \
-		+verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) +mark_change
+$(eval $(call vtest_shared,lh_ecc_mark_change,lh_ecc,tb_lh_ecc,+mark_change))
 
 # marks, counters and error log model against hand-worked cases
 RAS_MODEL := dv/cmodel/lh_cmodel_ras.c dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_ecc.c

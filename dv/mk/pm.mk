@@ -6,13 +6,7 @@ PM_FLAGS := -CFLAGS -O0
 $(eval $(call vtest,lh_pm_random,tb_lh_pm,$(PM_SRC),+mode=random +seed=71,$(PM_FLAGS)))
 
 # pm_mode(name, plusargs): a mode that runs the binary of lh_pm_random
-define pm_mode
-TESTS += $(1)
-.PHONY: test-$(1)
-test-$(1): $(BUILD)/lh_pm_random/Vtb_lh_pm
-	@mkdir -p $(BUILD)/$(1)
-	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/lh_pm_random/Vtb_lh_pm +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(2)
-endef
+pm_mode = $(call vtest_shared,$(1),lh_pm_random,tb_lh_pm,$(2))
 
 $(eval $(call pm_mode,lh_pm_entry,+mode=entry +seed=72))
 $(eval $(call pm_mode,lh_pm_self_refresh,+mode=self_refresh +seed=73))

@@ -26,13 +26,7 @@ test-lh_rh_benign: $(BUILD)/lh_rh_benign/lh_rh_benign_test
 $(eval $(call vtest,lh_rh_random,tb_lh_rh,$(RH_SRC),+mode=random +seed=51,$(RH_FLAGS)))
 
 # rh_mode(name, plusargs): a mode that runs the binary of lh_rh_random
-define rh_mode
-TESTS += $(1)
-.PHONY: test-$(1)
-test-$(1): $(BUILD)/lh_rh_random/Vtb_lh_rh
-	@mkdir -p $(BUILD)/$(1)
-	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/lh_rh_random/Vtb_lh_rh +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(2)
-endef
+rh_mode = $(call vtest_shared,$(1),lh_rh_random,tb_lh_rh,$(2))
 
 $(eval $(call rh_mode,lh_rh_b2b,+mode=b2b +seed=52))
 $(eval $(call rh_mode,lh_rh_hot,+mode=hot +seed=53))

@@ -17,13 +17,7 @@ SUBCH_GROUPS ?=
 $(eval $(call vtest,subch_random,tb_lh_subch,$(SUBCH_SRC),+mode=random +seed=31,$(if $(SUBCH_CFLAGS),-CFLAGS $(SUBCH_CFLAGS)) $(if $(SUBCH_GROUPS),--output-groups $(SUBCH_GROUPS))))
 
 # subch_mode(name, plusargs): a mode that runs the binary of subch_random
-define subch_mode
-TESTS += $(1)
-.PHONY: test-$(1)
-test-$(1): $(BUILD)/subch_random/Vtb_lh_subch
-	@mkdir -p $(BUILD)/$(1)
-	@BUILD=$(BUILD) scripts/run_test.sh $(1) $(BUILD)/subch_random/Vtb_lh_subch +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(2)
-endef
+subch_mode = $(call vtest_shared,$(1),subch_random,tb_lh_subch,$(2))
 
 $(eval $(call subch_mode,subch_caps,+mode=caps +seed=32))
 $(eval $(call subch_mode,subch_closes,+mode=closes +seed=33))

@@ -26,15 +26,6 @@ $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_i
 # benign generators at the reset tracker configuration, their ACTs replayed in the tracker model
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_benign.sv dv/cmodel/lh_rh_replay.h
 
-# vtest_shared(name, build test, top, plusargs): a mode that runs the binary of another test
-define vtest_shared
-TESTS += $(1)
-.PHONY: test-$(1)
-test-$(1): $(BUILD)/$(2)/V$(3)
-	@mkdir -p $(BUILD)/$(1)
-	@BUILD=$(BUILD) RUN_LIMIT=$(or $(RUN_LIMIT_$(1)),900) scripts/run_test.sh $(1) $(BUILD)/$(2)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) $(4)
-endef
-
 # ordering case c (scrub write-back against a port write) is the chipkill mode ecc_scrub_race
 TOP_MODES := random decerr ue reset phy_err scrub seq_bw rand_bw refresh qos_starve same_id_line \
 	partial_urgent single_writer merge_chain merge_ue
