@@ -114,17 +114,18 @@ result. A row whose test fails there is reported
 ``BASEFAIL``, because a kill would then mean nothing. ``scripts/mutants.sh one
 ID`` runs a single row and reuses the baselines already in
 ``build/mutants/base``. Rows run two at a time (``MUTANT_JOBS``, three under
-``make mutants``), and a simulation that runs past ``MUTANT_TIMEOUT`` seconds
-(300) is stopped. ``.ci/run`` sets 900, because there the rows run at low
-priority beside the top-level runs and a simulation can wait minutes for a
-core.
+``make mutants``), and a simulation that uses more than ``MUTANT_TIMEOUT`` CPU
+seconds (300) is stopped, as is one that runs past ``MUTANT_WALL`` seconds of
+wall time (three times ``MUTANT_TIMEOUT``). ``.ci/run`` sets 900 and 7,200,
+because there the rows run at low priority beside the top-level runs and a
+simulation can wait long for a core.
 
 ==========  ============================================================  ========
 result      meaning                                                       CI
 ==========  ============================================================  ========
 KILLED      the test failed, including by its cycle watchdog or a bound   pass
             checker
-TIMEOUT     the simulation ran past the wall-clock limit, no kill         fail
+TIMEOUT     the simulation ran past the CPU or wall-clock limit, no kill  fail
 SURVIVED    the test passed                                               fail
 NOBUILD     the mutant is not legal Verilog or does not build, so the     note
             row leaves the table
@@ -147,8 +148,9 @@ every generated file in its own compile unit (``SUBCH_GROUPS=0``), so a
 subchannel mutant recompiles only the generated files that hold the mutated
 module. Other testbenches keep one compile unit per build job, and only the
 run-time library and the units without the mutated module are reused. When
-several rows build the same binary, it is first built once from the unchanged
-RTL, so the cache is full before the rows start.
+several rows build the same binary, the first of them is started ahead of the
+others, so the later rows find the objects of the unchanged modules in the
+cache.
 
 Equivalence
 -----------

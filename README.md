@@ -108,9 +108,16 @@ make ci
 It makes the targets `lint test elab coverage formal mutants` of the table
 below with their stages overlapped (`scripts/ci.sh`). Lint and elaboration start beside `make test`,
 the mutant rows start at low priority once every unit test has its result, and
-coverage and the proofs follow the tests. The stage logs and times are placed
-in `build/ci`, and `make test` lists its longest builds and runs from
-`build/times`.
+coverage and the proofs follow the tests. `make test` runs one job per core,
+and the mutant rows run two at a time below 8 cores and four from 8. The stage
+logs and times are placed in `build/ci`, and `make test` lists its longest
+builds and runs from `build/times`.
+
+Tests that run the same testbench binary with different plusargs share one
+build (`vtest_shared` in the Makefile), and each run still writes its log,
+result and coverage data in its own folder. Every test build takes the
+Verilator run-time library from the object cache in `build/objcache`, so it is
+compiled once per set of compiler flags.
 
 | target | what it does | in CI |
 |---|---|---|
@@ -130,9 +137,11 @@ in `build/ci`, and `make test` lists its longest builds and runs from
 
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and `make test` reports them as skipped. `scripts/run_test.sh` stops a
-simulation after 900 seconds (`RUN_LIMIT`), and the three runs of
+simulation after 900 CPU seconds (`RUN_LIMIT`), and the three runs of
 `top_rh_benign_acts_*`, `top_rh_benign_bw` and `top_rh_benign_bw_write` get
-1,800.
+1,800. The limit counts CPU time, so that a run slowed by load or by a machine
+with fewer cores is not stopped, and a run is also stopped at three times the
+limit in wall time.
 `top_rh_benign_bw` and `top_rh_benign_bw_write` took 866 and 859 seconds on
 a loaded machine.
 
@@ -494,8 +503,7 @@ Other weaknesses:
   seconds of C++ compile) followed by a 640,000-cycle run of
   `top_rh_benign_acts_*` (about 1,000 CPU seconds each). About 89% of such a
   run is spent in the subchannel RTL with its bound checkers and coverage
-  counters. The ten `lh_axi_*` tests without a define build the same binary
-  ten times.
+  counters.
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
