@@ -504,6 +504,15 @@ Other weaknesses:
   `top_rh_benign_acts_*` (about 1,000 CPU seconds each). About 89% of such a
   run is spent in the subchannel RTL with its bound checkers and coverage
   counters.
+- The time of `.ci/run` on two cores is not known. One run on a clean clone,
+  pinned to two cores of the 8-core machine while the other six carried a
+  load of about 25 and 20 of its 24 GB were in use, was stopped after 65
+  minutes with lint (2,587 s), elaboration (1,535 s) and 3 of the 168 tests
+  done. Builds there used up to four times the CPU seconds of the same build
+  on a quieter machine (`lh_axi_bursts` 274 against 68). On two cores `make
+  test` runs lint, elaboration and the top-level verilation side by side, and
+  the subchannel testbench compiles in as many units as there are build jobs,
+  two units at `-O1` that take several CPU minutes each.
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
