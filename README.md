@@ -509,8 +509,8 @@ Other weaknesses:
   load of about 25 and 20 of its 24 GB were in use, was stopped after 65
   minutes with lint (2,587 s), elaboration (1,535 s) and 3 of the 168 tests
   done. Builds there used up to four times the CPU seconds of the same build
-  on a quieter machine (`lh_axi_bursts` 274 against 68). On two cores `make
-  test` runs lint, elaboration and the top-level verilation side by side, and
+  on a quieter machine (`lh_axi_bursts` 274 against 68). On two cores
+  `.ci/run` runs lint, elaboration and the top-level verilation side by side, and
   the subchannel testbench compiles in as many units as there are build jobs,
   two units at `-O1` that take several CPU minutes each.
 - Synthesis and layout figures have no wire load at the block level, so they
