@@ -137,6 +137,9 @@
 
 #define LH_MAP_CFG_ROW_BITS(v) ((v) & 0x1Fu)
 #define LH_MAP_CFG_TWO_RANKS (1u << 8)
+#define LH_MAP_CFG_COL_LOW_SHIFT 12
+#define LH_MAP_CFG_COL_LOW_MASK (0x7u << LH_MAP_CFG_COL_LOW_SHIFT)
+#define LH_MAP_CFG_COL_LOW(v) (((v) & 0x7u) << LH_MAP_CFG_COL_LOW_SHIFT)
 
 #define LH_REF_CTRL_FGR (1u << 0)
 #define LH_REF_CTRL_SB_EN (1u << 1)

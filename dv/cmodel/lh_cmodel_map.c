@@ -4,6 +4,8 @@
 #define LH_MAP_COL_BITS 7
 #define LH_MAP_ROW_MIN 12
 #define LH_MAP_ROW_MAX 16
+#define LH_MAP_COL_LOW_MAX 4
+#define LH_MAP_COL_LOW_RESET 3
 
 static lh_map_cfg_t dpi_cfg;
 
@@ -44,6 +46,7 @@ void lh_map_cfg_reset(lh_map_cfg_t *cfg, int reduced)
   cfg->reduced = reduced;
   cfg->row_bits = LH_MAP_ROW_MAX;
   cfg->two_ranks = reduced ? 0u : 1u;
+  cfg->col_low = LH_MAP_COL_LOW_RESET;
   for (i = 0; i < LH_MAP_MASKS; i++)
     cfg->mask[i] = 0;
 }
@@ -55,6 +58,7 @@ void lh_map_cfg_from_regs(lh_map_cfg_t *cfg, int reduced, uint32_t map_cfg,
   cfg->reduced = reduced;
   cfg->row_bits = map_cfg & 0x1Fu;
   cfg->two_ranks = (map_cfg >> 8) & 1u;
+  cfg->col_low = (map_cfg >> 12) & 7u;
   cfg->mask[LH_MAP_MASK_SUB] = (uint16_t)xor0;
   cfg->mask[LH_MAP_MASK_RANK] = (uint16_t)(xor0 >> 16);
   cfg->mask[LH_MAP_MASK_BG0] = (uint16_t)xor1;
@@ -69,6 +73,8 @@ int lh_map_cfg_valid(const lh_map_cfg_t *cfg)
   int i;
 
   if (cfg->row_bits < LH_MAP_ROW_MIN || cfg->row_bits > LH_MAP_ROW_MAX)
+    return 0;
+  if (cfg->col_low > LH_MAP_COL_LOW_MAX)
     return 0;
   if (cfg->reduced && cfg->two_ranks)
     return 0;
@@ -101,6 +107,8 @@ void lh_map_decode(const lh_map_cfg_t *cfg, uint64_t line, lh_map_loc_t *loc)
   unsigned base_bg;
   unsigned base_bank;
   unsigned base_rank = 0;
+  unsigned col_low;
+  unsigned col_high;
   unsigned i;
 
   line &= ((uint64_t)1 << 34) - 1;
@@ -113,10 +121,13 @@ void lh_map_decode(const lh_map_cfg_t *cfg, uint64_t line, lh_map_loc_t *loc)
   }
   base_bg = (unsigned)(line >> pos) & ((1u << bg_bits(cfg)) - 1u);
   pos += bg_bits(cfg);
+  col_low = (unsigned)(line >> pos) & ((1u << cfg->col_low) - 1u);
+  pos += cfg->col_low;
   base_bank = (unsigned)(line >> pos) & 3u;
   pos += LH_MAP_BANK_BITS;
-  loc->col = (unsigned)(line >> pos) & 0x7Fu;
-  pos += LH_MAP_COL_BITS;
+  col_high = (unsigned)(line >> pos) & ((1u << (LH_MAP_COL_BITS - cfg->col_low)) - 1u);
+  pos += LH_MAP_COL_BITS - cfg->col_low;
+  loc->col = (col_high << cfg->col_low) | col_low;
   if (cfg->two_ranks) {
     base_rank = (unsigned)(line >> pos) & 1u;
     pos += 1;
@@ -153,12 +164,14 @@ uint64_t lh_map_encode(const lh_map_cfg_t *cfg, const lh_map_loc_t *loc)
     bit = ((loc->bg >> i) & 1u) ^ hash_bit(cfg, LH_MAP_MASK_BG0 + (int)i, row);
     line |= (uint64_t)bit << pos++;
   }
+  line |= (uint64_t)(loc->col & ((1u << cfg->col_low) - 1u)) << pos;
+  pos += cfg->col_low;
   for (i = 0; i < LH_MAP_BANK_BITS; i++) {
     bit = ((loc->bank >> i) & 1u) ^ hash_bit(cfg, LH_MAP_MASK_BANK0 + (int)i, row);
     line |= (uint64_t)bit << pos++;
   }
-  line |= (uint64_t)(loc->col & 0x7Fu) << pos;
-  pos += LH_MAP_COL_BITS;
+  line |= (uint64_t)((loc->col & 0x7Fu) >> cfg->col_low) << pos;
+  pos += LH_MAP_COL_BITS - cfg->col_low;
   if (cfg->two_ranks) {
     bit = (loc->rank & 1u) ^ hash_bit(cfg, LH_MAP_MASK_RANK, row);
     line |= (uint64_t)bit << pos++;

@@ -23,6 +23,7 @@ typedef struct {
   int reduced;
   unsigned row_bits;
   unsigned two_ranks;
+  unsigned col_low;
   uint16_t mask[LH_MAP_MASKS];
 } lh_map_cfg_t;
 

@@ -45,9 +45,10 @@ static const lh_csr_reg_t regs[] = {
   {"PHY_ERR0", LH_REG_PHY_ERR0, KIND_RC, 0, 0, 0, 0},
   {"PHY_ERR1", LH_REG_PHY_ERR1, KIND_RC, 0, 0, 0, 0},
 
-  {"MAP_CFG", LH_REG_MAP_CFG, KIND_MAP, LH_MAP_CFG_ROW_BITS(16) | LH_MAP_CFG_TWO_RANKS,
-   LH_MAP_CFG_ROW_BITS(16), LH_MAP_CFG_ROW_BITS(0x1F) | LH_MAP_CFG_TWO_RANKS,
-   LH_MAP_CFG_ROW_BITS(0x1F) | LH_MAP_CFG_TWO_RANKS},
+  {"MAP_CFG", LH_REG_MAP_CFG, KIND_MAP, LH_MAP_CFG_ROW_BITS(16) | LH_MAP_CFG_TWO_RANKS | LH_MAP_CFG_COL_LOW(3),
+   LH_MAP_CFG_ROW_BITS(16) | LH_MAP_CFG_COL_LOW(3),
+   LH_MAP_CFG_ROW_BITS(0x1F) | LH_MAP_CFG_TWO_RANKS | LH_MAP_CFG_COL_LOW_MASK,
+   LH_MAP_CFG_ROW_BITS(0x1F) | LH_MAP_CFG_TWO_RANKS | LH_MAP_CFG_COL_LOW_MASK},
   {"MAP_XOR0", LH_REG_MAP_XOR0, KIND_MAP, 0, 0, 0xFFFFFFFFu, 0xFFFFFFFFu},
   {"MAP_XOR1", LH_REG_MAP_XOR1, KIND_MAP, 0, 0, 0xFFFFFFFFu, 0xFFFFFFFFu},
   {"MAP_XOR2", LH_REG_MAP_XOR2, KIND_MAP, 0, 0, 0xFFFFFFFFu, 0xFFFFFFFFu},
@@ -181,6 +182,7 @@ static const struct {
   FIELD(LH_IRQ_SCRUB_PASS),
   FIELD(LH_IRQ_ALL),
   FIELD(LH_MAP_CFG_TWO_RANKS),
+  FIELD(LH_MAP_CFG_COL_LOW_MASK),
   FIELD(LH_REF_CTRL_FGR),
   FIELD(LH_REF_CTRL_SB_EN),
   FIELD(LH_VERSION_VALUE),
@@ -258,9 +260,11 @@ int lh_csr_pack_ref_ctrl(int fgr, int sb_en, int postpone, int pullin)
                LH_REF_CTRL_POSTPONE((unsigned)postpone) | LH_REF_CTRL_PULLIN((unsigned)pullin));
 }
 
+/* the reset COL_LOW, which a sweep of rows and ranks must keep */
 int lh_csr_pack_map_cfg(int row_bits, int two_ranks)
 {
-  return (int)(LH_MAP_CFG_ROW_BITS((unsigned)row_bits) | (two_ranks ? LH_MAP_CFG_TWO_RANKS : 0u));
+  return (int)(LH_MAP_CFG_ROW_BITS((unsigned)row_bits) | (two_ranks ? LH_MAP_CFG_TWO_RANKS : 0u) |
+               LH_MAP_CFG_COL_LOW(3));
 }
 
 #ifdef __cplusplus

@@ -611,12 +611,10 @@ module tb_lh_top;
     end
   endtask
 
-  // line address of a DRAM location, rank 0 and the default map
+  // line address of a DRAM location in rank 0, through the model's map
   function automatic longint line_at(int sub, int bg, int bank, int row, int col);
-    if (REDUCED)
-      return (longint'(row) << 10) | (longint'(col) << 3) | (longint'(bank) << 1) | longint'(bg & 1);
-    return (longint'(row) << 14) | (longint'(col) << 6) | (longint'(bank) << 4) | (longint'(bg) << 1) |
-        longint'(sub);
+    return lh_map_dpi_encode(REDUCED ? 0 : sub, ((REDUCED ? bg & 1 : bg & 7) << 27) | ((bank & 3) << 25) |
+                                                    ((row & 16'hffff) << 7) | (col & 7'h7f));
   endfunction
 
   function automatic axi_burst line_burst(bit is_write, int id, longint line, int qos);
@@ -772,7 +770,8 @@ module tb_lh_top;
     if (!$value$plusargs("mode=%s", mode)) mode = "smoke";
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($urandom(17));
-    lh_map_dpi_set_cfg(REDUCED, REDUCED ? 16 : 16 | 256, 0, 0, 0, 0);
+    lh_map_dpi_set_cfg(REDUCED, (REDUCED ? 16 : 16 | MAP_CFG_TWO_RANKS) | (MAP_COL_LOW_RESET << MAP_CFG_COL_LOW_SHIFT),
+                       0, 0, 0, 0);
     agents[0] = new(axi0, 0);
     agents[1] = new(axi1, 1);
     agents[2] = new(axi2, 2);

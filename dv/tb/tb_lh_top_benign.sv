@@ -1,7 +1,6 @@
   // benign generators, their ACTs at the reset tracker configuration and the scaled mode
   localparam longint BenignSpan = 640000;
   localparam int BenignHugeLines = 32768;
-  localparam int BenignColumnSpan = 8192;
   localparam int BenignThinnedLines = 256;
   localparam int BenignArrayPages = 128;
   localparam int BenignPageLines = 64;
@@ -41,6 +40,19 @@
   // benign ACT modes
   class benign_modes;
 
+    // a thinned burst of 16 lines: column 0 of every sub and bank group of one bank, rank and row
+    // of a 2 MiB page, as the map places them
+    function automatic longint thinned_offset(longint page, int burst);
+      int sub;
+      int rank;
+      int bg;
+      int bank;
+      int row;
+      int col;
+      location_of(page, sub, rank, bg, bank, row, col);
+      return line_of(0, (burst / 4) % 2, 0, burst % 4, row + burst / 8, 0) - page;
+    endfunction
+
     // triad a = b + s c over three arrays of 2 MiB pages, in 1 KiB bursts. A thinned triad
     // keeps column 0 of every row of its pages, so each row pass takes one line instead of 128.
     task automatic triad_stream(int port, bit thinned = 1'b0);
@@ -53,8 +65,8 @@
           longint offset;
           longint page;
           if (thinned) begin
-            offset = (n * 16) % 64 + (n * 16) % BenignThinnedLines / 64 * BenignColumnSpan;
             page = (n * 16 / BenignThinnedLines) % BenignArrayPages;
+            offset = thinned_offset(pages[0][page], n % (BenignThinnedLines / 16));
           end else begin
             offset = (n * 16) % BenignHugeLines;
             page = (n * 16 / BenignHugeLines) % BenignArrayPages;

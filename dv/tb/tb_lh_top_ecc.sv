@@ -8,7 +8,6 @@
   import "DPI-C" function int lh_ras_irq();
   import "DPI-C" function int lh_ras_mark(input int sub, input int rank);
   import "DPI-C" function int lh_ras_events();
-  import "DPI-C" function longint lh_map_dpi_encode(input int sub, input int addr);
 
   localparam int RANKS = `LH_RANKS;
   localparam int BGS = `LH_BGS;

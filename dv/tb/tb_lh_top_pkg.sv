@@ -22,10 +22,16 @@ package tb_lh_top_pkg;
                                                   input int xor0, input int xor1, input int xor2,
                                                   input int xor3);
   import "DPI-C" function longint lh_map_dpi_capacity();
+  import "DPI-C" function longint lh_map_dpi_encode(input int sub, input int addr);
   import "DPI-C" function void lh_map_dpi_decode(input longint line, output int sub,
                                                  output int addr, output int decerr);
 
   localparam int LINE_BYTES = 64;
+
+  // MAP_CFG fields
+  localparam int MAP_CFG_TWO_RANKS = 1 << 8;
+  localparam int MAP_CFG_COL_LOW_SHIFT = 12;
+  localparam int MAP_COL_LOW_RESET = 3;
 
   // one AXI burst as the master sees it
   class axi_burst;

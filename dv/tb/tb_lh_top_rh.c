@@ -2,6 +2,7 @@
 #include <stdio.h>
 #include <string.h>
 
+#include "lh_cmodel_map.h"
 #include "lh_cmodel_rh.h"
 #include "lh_regs.h"
 
@@ -14,6 +15,7 @@ extern "C" {
 #define SB_MESSAGES 20
 #define SB_ROWS 65536
 #define SB_PHASES 4
+#define SB_MAP_REGS 5
 
 /* row slot opcodes of the command word */
 #define OP_NOP 0u
@@ -96,6 +98,10 @@ static struct {
 
   unsigned timing[64];
   unsigned timing_shadow[64];
+
+  /* MAP_CFG to MAP_XOR3 */
+  uint32_t map[SB_MAP_REGS];
+  uint32_t map_shadow[SB_MAP_REGS];
 
   /* counters and interrupt bits */
   int64_t mit_count;
@@ -187,6 +193,8 @@ void tb_rh_sb_reset(int reduced, int armed)
   sb.shadow = reset_group();
   sb.active = reset_group();
   sb.row_bits = 16;
+  sb.map[0] = LH_MAP_CFG_ROW_BITS(16) | (reduced ? 0u : LH_MAP_CFG_TWO_RANKS) | LH_MAP_CFG_COL_LOW(3);
+  memcpy(sb.map_shadow, sb.map, sizeof(sb.map));
   sb.fgr = 1;
   sb.fgr_shadow = 1;
   sb.apply_at = -1;
@@ -218,6 +226,25 @@ static unsigned timing_of(unsigned reg)
 }
 
 /* apb write seen in its access cycle */
+/* a valid map apply keeps the tracker words unless it moves the row or rank fields */
+static void map_apply(void)
+{
+  lh_map_cfg_t next;
+  lh_map_cfg_t now;
+
+  lh_map_cfg_from_regs(&next, sb.reduced, sb.map_shadow[0], sb.map_shadow[1], sb.map_shadow[2],
+                       sb.map_shadow[3], sb.map_shadow[4]);
+  if (!lh_map_cfg_valid(&next))
+    return;
+  lh_map_cfg_from_regs(&now, sb.reduced, sb.map[0], sb.map[1], sb.map[2], sb.map[3], sb.map[4]);
+  if (next.row_bits != now.row_bits || next.two_ranks != now.two_ranks) {
+    lh_rh_clear_all(&sb.sub[0].pipe.rh);
+    lh_rh_clear_all(&sb.sub[1].pipe.rh);
+  }
+  memcpy(sb.map, sb.map_shadow, sizeof(sb.map));
+  sb.row_bits = next.row_bits;
+}
+
 static void apb_write(int64_t cycle, unsigned addr, uint32_t data)
 {
   addr &= 0xFFCu;
@@ -236,6 +263,10 @@ static void apb_write(int64_t cycle, unsigned addr, uint32_t data)
     sb.timing_shadow[(addr - LH_REG_T_RCD) / 4] = data;
     if (addr == LH_REG_REF_CTRL)
       sb.fgr_shadow = data & 1u;
+    return;
+  }
+  if (addr >= LH_REG_MAP_CFG && addr <= LH_REG_MAP_XOR3 && !sb.locked) {
+    sb.map_shadow[(addr - LH_REG_MAP_CFG) / 4] = data;
     return;
   }
   switch (addr) {
@@ -287,10 +318,8 @@ static void apb_write(int64_t cycle, unsigned addr, uint32_t data)
         lh_rh_clear_all(&sb.sub[1].pipe.rh);
       }
     }
-    if (data & LH_APPLY_MAP) {
-      lh_rh_clear_all(&sb.sub[0].pipe.rh);
-      lh_rh_clear_all(&sb.sub[1].pipe.rh);
-    }
+    if (data & LH_APPLY_MAP)
+      map_apply();
     break;
   default: break;
   }

@@ -295,8 +295,8 @@
         if (phase == 1) bring_up(0, 0, 200, 624);
         for (int i = 0; i < 400; i++) begin
           longint line;
-          // bank bits of the line address are zero, so every access meets bank index 0
-          line = (longint'($urandom % 4096) << 6) | longint'($urandom % 16);
+          // bank index 0 of any bank group, so every access meets the banks that refresh takes
+          line = line_of($urandom % 2, $urandom % 2, $urandom % 8, 0, $urandom % 16, $urandom % 128);
           queue(i % 4, make_burst(i % 3 == 0, i % 4, line * 64, 1, 6, 1, 0));
           if (i % 32 == 31) wait_idle(20000);
         end
