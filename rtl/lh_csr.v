@@ -35,6 +35,7 @@ module lh_csr (
     output wire                      irq,
     output wire [               4:0] cfg_map_row_bits,
     output wire                      cfg_map_two_ranks,
+    output wire [  `LH_COL_LOW_W-1:0] cfg_map_col_low,
     output wire [ 7*`LH_ROW_W - 1:0] cfg_map_xor,
     output wire [               7:0] cfg_t_rcd,
     output wire [               7:0] cfg_t_rp,
@@ -110,6 +111,7 @@ module lh_csr (
   // map group reset values
   localparam [4:0] RESET_ROW_BITS = 5'd16;
   localparam RESET_TWO_RANKS = (`LH_RANKS > 1) ? 1'b1 : 1'b0;
+  localparam [`LH_COL_LOW_W-1:0] RESET_COL_LOW = `LH_COL_LOW_RESET;
 
   // timing group record, the 8-bit T_ registers first in offset order
   localparam TM_T8 = 0;
@@ -263,10 +265,13 @@ module lh_csr (
   reg  [               4:0] map_row_bits_shadow_next;
   reg                       map_two_ranks_shadow_reg;
   reg                       map_two_ranks_shadow_next;
+  reg  [  `LH_COL_LOW_W-1:0] map_col_low_shadow_reg;
+  reg  [  `LH_COL_LOW_W-1:0] map_col_low_shadow_next;
   reg  [     MAP_XOR_W-1:0] map_xor_shadow_reg;
   reg  [     MAP_XOR_W-1:0] map_xor_shadow_next;
   reg  [               4:0] map_row_bits_active_reg;
   reg                       map_two_ranks_active_reg;
+  reg  [  `LH_COL_LOW_W-1:0] map_col_low_active_reg;
   reg  [     MAP_XOR_W-1:0] map_xor_active_reg;
   wire                      map_shadow_valid;
 
@@ -387,7 +392,10 @@ module lh_csr (
   wire [31:0] rh_rdata;
   wire rh_apply_refused;
   wire [3:0] rh_irq_set;
-  wire map_applied = map_apply_reg && map_shadow_valid;
+  // only a new row width or rank count moves rows between sub-banks
+  wire map_geometry_changed = map_apply_reg && map_shadow_valid &&
+      ((map_row_bits_shadow_next != map_row_bits_active_reg) ||
+      (map_two_ranks_shadow_next != map_two_ranks_active_reg));
   wire fgr_changed = timing_apply_reg && timing_shadow_valid &&
       (timing_shadow_next[TM_FGR] != timing_active_reg[TM_FGR]);
 
@@ -402,7 +410,7 @@ module lh_csr (
       .reg_lockable(rh_lockable),
       .reg_rdata(rh_rdata),
       .apply(write_apply && s_apb_pwdata[2]),
-      .map_applied(map_applied),
+      .map_geometry_changed(map_geometry_changed),
       .fgr_changed(fgr_changed),
       .ev_to_heavy(rh_ev_to_heavy),
       .ev_heavy_window(rh_ev_heavy_window),
@@ -492,8 +500,9 @@ module lh_csr (
       read_data = count_value[count_index*CNT_W+:CNT_W];
       `LH_REG_MAP_CFG: begin
         read_data[4:0] = map_row_bits_shadow_reg;
-        read_data[8]   = map_two_ranks_shadow_reg;
-        reg_lockable   = 1'b1;
+        read_data[8] = map_two_ranks_shadow_reg;
+        read_data[`LH_MAP_CFG_COL_LOW+:`LH_COL_LOW_W] = map_col_low_shadow_reg;
+        reg_lockable = 1'b1;
       end
       `LH_REG_MAP_XOR0: begin
         read_data = map_xor_shadow_reg[31:0];
@@ -598,10 +607,12 @@ module lh_csr (
   always @(*) begin
     map_row_bits_shadow_next = map_row_bits_shadow_reg;
     map_two_ranks_shadow_next = map_two_ranks_shadow_reg;
+    map_col_low_shadow_next = map_col_low_shadow_reg;
     map_xor_shadow_next = map_xor_shadow_reg;
     if (write_map_cfg) begin
       map_row_bits_shadow_next  = s_apb_pwdata[4:0];
       map_two_ranks_shadow_next = s_apb_pwdata[8];
+      map_col_low_shadow_next   = s_apb_pwdata[`LH_MAP_CFG_COL_LOW+:`LH_COL_LOW_W];
     end
     if (write_map_xor0) begin
       map_xor_shadow_next[31:0] = s_apb_pwdata;
@@ -651,11 +662,13 @@ module lh_csr (
     if (!rst_n) begin
       map_row_bits_shadow_reg <= RESET_ROW_BITS;
       map_two_ranks_shadow_reg <= RESET_TWO_RANKS;
+      map_col_low_shadow_reg <= RESET_COL_LOW;
       map_xor_shadow_reg <= {MAP_XOR_W{1'b0}};
       timing_shadow_reg <= TM_RESET;
     end else begin
       map_row_bits_shadow_reg <= map_row_bits_shadow_next;
       map_two_ranks_shadow_reg <= map_two_ranks_shadow_next;
+      map_col_low_shadow_reg <= map_col_low_shadow_next;
       map_xor_shadow_reg <= map_xor_shadow_next;
       timing_shadow_reg <= timing_shadow_next;
     end
@@ -665,6 +678,7 @@ module lh_csr (
   lh_map_check u_map_check (
       .cfg_row_bits (map_row_bits_shadow_next),
       .cfg_two_ranks(map_two_ranks_shadow_next),
+      .cfg_col_low  (map_col_low_shadow_next),
       .cfg_xor      (map_xor_shadow_next),
       .valid        (map_shadow_valid)
   );
@@ -731,12 +745,14 @@ module lh_csr (
     if (!rst_n) begin
       map_row_bits_active_reg <= RESET_ROW_BITS;
       map_two_ranks_active_reg <= RESET_TWO_RANKS;
+      map_col_low_active_reg <= RESET_COL_LOW;
       map_xor_active_reg <= {MAP_XOR_W{1'b0}};
       timing_active_reg <= TM_RESET;
     end else begin
       if (map_apply_reg && map_shadow_valid) begin
         map_row_bits_active_reg <= map_row_bits_shadow_next;
         map_two_ranks_active_reg <= map_two_ranks_shadow_next;
+        map_col_low_active_reg <= map_col_low_shadow_next;
         map_xor_active_reg <= map_xor_shadow_next;
       end
       if (timing_apply_reg && timing_shadow_valid) begin
@@ -913,6 +929,7 @@ module lh_csr (
 
   assign cfg_map_row_bits = map_row_bits_active_reg;
   assign cfg_map_two_ranks = map_two_ranks_active_reg;
+  assign cfg_map_col_low = map_col_low_active_reg;
   assign cfg_map_xor = map_xor_active_reg;
 
   assign cfg_t_rcd = timing_active_reg[TM_T8+T8_RCD*8+:8];

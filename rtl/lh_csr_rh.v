@@ -13,7 +13,7 @@ module lh_csr_rh #(
     output reg                       reg_lockable,
     output reg  [              31:0] reg_rdata,
     input  wire                      apply,
-    input  wire                      map_applied,
+    input  wire                      map_geometry_changed,
     input  wire                      fgr_changed,
     input  wire [         SUBCH-1:0] ev_to_heavy,
     input  wire [         SUBCH-1:0] ev_heavy_window,
@@ -263,7 +263,7 @@ module lh_csr_rh #(
         refused_reg <= refused_reg | refuse;
       end
       load_reg <= accept;
-      clear_reg <= refuse | (accept & weaker_reg) | parity_found | map_applied | fgr_changed;
+      clear_reg <= refuse | (accept & weaker_reg) | parity_found | map_geometry_changed | fgr_changed;
     end
   end
 

@@ -73,6 +73,12 @@
 `define LH_BGF_W 3
 `define LH_SB_W 2
 
+// low column bits of the line address, field COL_LOW of MAP_CFG
+`define LH_COL_LOW_W 3
+`define LH_COL_LOW_MAX 4
+`define LH_COL_LOW_RESET 3'd3
+`define LH_MAP_CFG_COL_LOW 12
+
 `define LH_A_COL 0
 `define LH_A_ROW 7
 `define LH_A_SB 23

@@ -5,6 +5,7 @@ module lh_map (
     input  wire                       rst_n,
     input  wire [                4:0] cfg_row_bits,
     input  wire                       cfg_two_ranks,
+    input  wire [  `LH_COL_LOW_W-1:0] cfg_col_low,
     input  wire [  7*`LH_ROW_W - 1:0] cfg_xor,
     input  wire                       in_valid,
     input  wire [`LH_LINE_ADDR_W-1:0] in_line,
@@ -19,9 +20,12 @@ module lh_map (
   localparam BG_W = `LH_BG_BITS;
   localparam SUB_LSB = 0;
   localparam BG_LSB = SUB_LSB + SUB_W;
-  localparam BANK_LSB = BG_LSB + BG_W;
-  localparam COL_LSB = BANK_LSB + `LH_BANK_W;
-  localparam RANK_LSB = COL_LSB + `LH_COL_W;
+  localparam BANK_W = `LH_BANK_W;
+  localparam COL_W = `LH_COL_W;
+  localparam MID_LSB = BG_LSB + BG_W;
+  localparam MID_W = BANK_W + COL_W;
+  localparam RANK_LSB = MID_LSB + MID_W;
+  localparam PLACEMENTS = `LH_COL_LOW_MAX + 1;
   localparam UPPER_W = `LH_LINE_ADDR_W - RANK_LSB;
 
   // hashed bits, in the order of the cfg_xor masks
@@ -36,30 +40,35 @@ module lh_map (
 
   localparam ROW_W = `LH_ROW_W;
 
-  wire                 rank_present;
-  wire [  UPPER_W-1:0] upper_line;
-  wire [    ROW_W-1:0] row_mask;
-  wire [    ROW_W-1:0] row_field;
-  wire [  UPPER_W-1:0] over_bits;
-  reg  [ `LH_SB_W-1:0] sub_bank;
-  wire [   HASH_N-1:0] hash_base;
-  wire [   HASH_N-1:0] hash_parity;
-  wire [   HASH_N-1:0] hash_bits;
+  wire [            MID_W-1:0] mid_bits;
+  wire [PLACEMENTS*BANK_W-1:0] placed_bank;
+  wire [ PLACEMENTS*COL_W-1:0] placed_col;
+  reg  [           BANK_W-1:0] bank_field;
+  reg  [            COL_W-1:0] col_field;
+  wire                         rank_present;
+  wire [          UPPER_W-1:0] upper_line;
+  wire [            ROW_W-1:0] row_mask;
+  wire [            ROW_W-1:0] row_field;
+  wire [          UPPER_W-1:0] over_bits;
+  reg  [         `LH_SB_W-1:0] sub_bank;
+  wire [           HASH_N-1:0] hash_base;
+  wire [           HASH_N-1:0] hash_parity;
+  wire [           HASH_N-1:0] hash_bits;
 
-  reg                  stage1_valid_reg;
-  reg  [`LH_COL_W-1:0] stage1_col_reg;
-  reg  [    ROW_W-1:0] stage1_row_reg;
-  reg  [ `LH_SB_W-1:0] stage1_sub_bank_reg;
-  reg  [   HASH_N-1:0] stage1_base_reg;
-  reg  [   HASH_N-1:0] stage1_parity_reg;
-  reg  [  UPPER_W-1:0] stage1_over_reg;
+  reg                          stage1_valid_reg;
+  reg  [        `LH_COL_W-1:0] stage1_col_reg;
+  reg  [            ROW_W-1:0] stage1_row_reg;
+  reg  [         `LH_SB_W-1:0] stage1_sub_bank_reg;
+  reg  [           HASH_N-1:0] stage1_base_reg;
+  reg  [           HASH_N-1:0] stage1_parity_reg;
+  reg  [          UPPER_W-1:0] stage1_over_reg;
 
-  reg                  stage2_valid_reg;
-  reg                  stage2_sub_reg;
-  reg  [  `LH_A_W-1:0] stage2_addr_reg;
-  reg                  stage2_decerr_reg;
+  reg                          stage2_valid_reg;
+  reg                          stage2_sub_reg;
+  reg  [          `LH_A_W-1:0] stage2_addr_reg;
+  reg                          stage2_decerr_reg;
 
-  wire [  `LH_A_W-1:0] stage2_addr_next;
+  wire [          `LH_A_W-1:0] stage2_addr_next;
 
   // rank bit and row position
   assign rank_present = (`LH_RANKS > 1) && cfg_two_ranks;
@@ -67,6 +76,47 @@ module lh_map (
   assign row_mask = ~({ROW_W{1'b1}} << cfg_row_bits);
   assign row_field = upper_line[ROW_W-1:0] & row_mask;
   assign over_bits = upper_line & ~{{(UPPER_W - ROW_W) {1'b0}}, row_mask};
+
+  // bank and column between bg and rank, col low bits under the bank
+  assign mid_bits = in_line[MID_LSB+:MID_W];
+
+  genvar c;
+  generate
+    for (c = 0; c < PLACEMENTS; c = c + 1) begin : g_placement
+      assign placed_bank[c*BANK_W+:BANK_W] = mid_bits[c+:BANK_W];
+      if (c == 0) begin : g_high_only
+        assign placed_col[c*COL_W+:COL_W] = mid_bits[MID_W-1:BANK_W];
+      end else begin : g_split
+        assign placed_col[c*COL_W+:COL_W] = {mid_bits[MID_W-1:c+BANK_W], mid_bits[c-1:0]};
+      end
+    end
+  endgenerate
+
+  // placement chosen by col_low, values above 4 are never applied
+  always @(*) begin
+    case (cfg_col_low)
+      3'd1: begin
+        bank_field = placed_bank[1*BANK_W+:BANK_W];
+        col_field  = placed_col[1*COL_W+:COL_W];
+      end
+      3'd2: begin
+        bank_field = placed_bank[2*BANK_W+:BANK_W];
+        col_field  = placed_col[2*COL_W+:COL_W];
+      end
+      3'd3: begin
+        bank_field = placed_bank[3*BANK_W+:BANK_W];
+        col_field  = placed_col[3*COL_W+:COL_W];
+      end
+      3'd4: begin
+        bank_field = placed_bank[4*BANK_W+:BANK_W];
+        col_field  = placed_col[4*COL_W+:COL_W];
+      end
+      default: begin
+        bank_field = placed_bank[0+:BANK_W];
+        col_field  = placed_col[0+:COL_W];
+      end
+    endcase
+  end
 
   // sub-bank from the two top bits of the configured row
   always @(*) begin
@@ -105,8 +155,8 @@ module lh_map (
     end
   endgenerate
 
-  assign hash_base[HASH_BANK0] = in_line[BANK_LSB];
-  assign hash_base[HASH_BANK1] = in_line[BANK_LSB+1];
+  assign hash_base[HASH_BANK0] = bank_field[0];
+  assign hash_base[HASH_BANK1] = bank_field[1];
 
   // row parity under each mask, kept only for present bits
   genvar k;
@@ -139,7 +189,7 @@ module lh_map (
 
   always @(posedge clk) begin
     if (in_valid) begin
-      stage1_col_reg <= in_line[COL_LSB+:`LH_COL_W];
+      stage1_col_reg <= col_field;
       stage1_row_reg <= row_field;
       stage1_sub_bank_reg <= sub_bank;
       stage1_base_reg <= hash_base;

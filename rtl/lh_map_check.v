@@ -3,6 +3,7 @@
 module lh_map_check (
     input  wire [              4:0] cfg_row_bits,
     input  wire                     cfg_two_ranks,
+    input  wire [`LH_COL_LOW_W-1:0] cfg_col_low,
     input  wire [7*`LH_ROW_W - 1:0] cfg_xor,
     output wire                     valid
 );
@@ -23,12 +24,14 @@ module lh_map_check (
 
   wire              rows_ok;
   wire              ranks_ok;
+  wire              col_low_ok;
   wire [ ROW_W-1:0] row_mask;
   wire [MASK_N-1:0] mask_present;
   wire [MASK_N-1:0] mask_ok;
 
   assign rows_ok = (cfg_row_bits >= ROW_BITS_MIN) && (cfg_row_bits <= ROW_BITS_MAX);
   assign ranks_ok = (`LH_RANKS > 1) || !cfg_two_ranks;
+  assign col_low_ok = cfg_col_low <= `LH_COL_LOW_MAX;
   assign row_mask = ~({ROW_W{1'b1}} << cfg_row_bits);
 
   // fields that exist in this build and configuration
@@ -50,6 +53,6 @@ module lh_map_check (
     end
   endgenerate
 
-  assign valid = rows_ok && ranks_ok && (&mask_ok);
+  assign valid = rows_ok && ranks_ok && col_low_ok && (&mask_ok);
 
 endmodule

@@ -306,6 +306,7 @@ module lh_top (
   // register block outputs
   wire [4:0] cfg_map_row_bits;
   wire cfg_map_two_ranks;
+  wire [`LH_COL_LOW_W-1:0] cfg_map_col_low;
   wire [111:0] cfg_map_xor;
   wire [7:0] cfg_t_rcd;
   wire [7:0] cfg_t_rp;
@@ -542,6 +543,7 @@ module lh_top (
       .apply_pending    (apply_pending),
       .cfg_map_row_bits    (cfg_map_row_bits),
       .cfg_map_two_ranks   (cfg_map_two_ranks),
+      .cfg_map_col_low     (cfg_map_col_low),
       .cfg_map_xor         (cfg_map_xor),
       .cfg_t_rcd           (cfg_t_rcd),
       .cfg_t_rp            (cfg_t_rp),
@@ -605,6 +607,7 @@ module lh_top (
             .rst_n        (rst_n),
             .cfg_row_bits (cfg_map_row_bits),
             .cfg_two_ranks(cfg_map_two_ranks),
+            .cfg_col_low  (cfg_map_col_low),
             .cfg_xor      (cfg_map_xor),
             .in_valid     (map_valid[port*2+lane]),
             .in_line      (map_line[(port*2+lane)*`LH_LINE_ADDR_W+:`LH_LINE_ADDR_W]),

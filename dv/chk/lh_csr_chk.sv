@@ -28,13 +28,16 @@ module lh_csr_chk (
     input logic                      timing_refused_reg,
     input logic [               4:0] map_row_bits_shadow_reg,
     input logic                      map_two_ranks_shadow_reg,
+    input logic [ `LH_COL_LOW_W-1:0] map_col_low_shadow_reg,
     input logic [             111:0] map_xor_shadow_reg,
     input logic                      write_counter,
     input logic [               2:0] count_index,
     input logic [             191:0] count_value,
     input logic [               4:0] cfg_map_row_bits,
     input logic                      cfg_map_two_ranks,
+    input logic [ `LH_COL_LOW_W-1:0] cfg_map_col_low,
     input logic [             111:0] cfg_map_xor,
+    input logic                      rh_clear_all,
     input logic [               7:0] cfg_t_rcd,
     input logic [               7:0] cfg_t_rp,
     input logic [               7:0] cfg_t_ras,
@@ -84,8 +87,8 @@ module lh_csr_chk (
   logic         active_timing_valid;
   logic [  3:0] ref_bound;
   logic [193:0] timing_active;
-  logic [117:0] map_active;
-  logic [117:0] map_shadow;
+  logic [120:0] map_active;
+  logic [120:0] map_shadow;
   logic [ 87:0] t8_active;
 
   // start after the first reset, and look back only across cycles out of reset
@@ -143,12 +146,13 @@ module lh_csr_chk (
     cfg_t_rp,
     cfg_t_rcd
   };
-  assign map_active = {cfg_map_xor, cfg_map_two_ranks, cfg_map_row_bits};
-  assign map_shadow = {map_xor_shadow_reg, map_two_ranks_shadow_reg, map_row_bits_shadow_reg};
+  assign map_active = {cfg_map_xor, cfg_map_col_low, cfg_map_two_ranks, cfg_map_row_bits};
+  assign map_shadow = {map_xor_shadow_reg, map_col_low_shadow_reg, map_two_ranks_shadow_reg, map_row_bits_shadow_reg};
 
   lh_map_check u_active_check (
       .cfg_row_bits (cfg_map_row_bits),
       .cfg_two_ranks(cfg_map_two_ranks),
+      .cfg_col_low  (cfg_map_col_low),
       .cfg_xor      (cfg_map_xor),
       .valid        (active_map_valid)
   );
@@ -223,6 +227,8 @@ module lh_csr_chk (
   assert property (@(posedge clk) past_ok && $changed(map_active) |-> $past(map_apply_reg));
   a_timing_changes_on_apply :
   assert property (@(posedge clk) past_ok && $changed(timing_active) |-> $past(timing_apply_reg));
+  a_geometry_clears_tracker :
+  assert property (@(posedge clk) past_ok && $changed({cfg_map_two_ranks, cfg_map_row_bits}) |-> rh_clear_all);
   a_active_map_valid :
   assert property (@(posedge clk) disable iff (!checking) active_map_valid);
   a_active_timing_valid :

@@ -10,7 +10,7 @@ module lh_csr_rh_chk #(
     input logic        refuse,
     input logic        weaker_reg,
     input logic        parity_found,
-    input logic        map_applied,
+    input logic        map_geometry_changed,
     input logic        fgr_changed,
     input logic [ 1:0] cfg_radius,
     input logic [12:0] cfg_t,
@@ -53,7 +53,7 @@ module lh_csr_rh_chk #(
 
   a_clear_causes :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                   clear_all == $past(refuse || (accept && weaker_reg) || parity_found || map_applied ||
+                   clear_all == $past(refuse || (accept && weaker_reg) || parity_found || map_geometry_changed ||
                                       fgr_changed))
   else $error("lh_csr_rh_chk: clear_all does not follow its causes");
 
@@ -83,7 +83,7 @@ bind lh_csr_rh lh_csr_rh_chk u_lh_csr_rh_chk (
     .refuse(refuse),
     .weaker_reg(weaker_reg),
     .parity_found(parity_found),
-    .map_applied(map_applied),
+    .map_geometry_changed(map_geometry_changed),
     .fgr_changed(fgr_changed),
     .cfg_radius(cfg_radius),
     .cfg_t(cfg_t),

@@ -5,6 +5,7 @@ module lh_map_chk (
     input logic                       rst_n,
     input logic [                4:0] cfg_row_bits,
     input logic                       cfg_two_ranks,
+    input logic [  `LH_COL_LOW_W-1:0] cfg_col_low,
     input logic [  7*`LH_ROW_W - 1:0] cfg_xor,
     input logic                       in_valid,
     input logic [`LH_LINE_ADDR_W-1:0] in_line,
@@ -21,9 +22,10 @@ module lh_map_chk (
     logic [`LH_A_W-1:0] addr;
   } decode_t;
 
-  function automatic logic cfg_is_valid(logic [4:0] rows, logic two, logic [111:0] masks);
+  function automatic logic cfg_is_valid(logic [4:0] rows, logic two, logic [2:0] col_low,
+                                        logic [111:0] masks);
     logic ok;
-    ok = (rows >= 12) && (rows <= 16) && (`LH_RANKS > 1 || !two);
+    ok = (rows >= 12) && (rows <= 16) && (col_low <= 3'd4) && (`LH_RANKS > 1 || !two);
     for (int m = 0; m < 7; m++) begin
       logic absent;
       absent = (m == 0 && `LH_SC_BITS == 0) || (m == 1 && !(`LH_RANKS > 1 && two)) ||
@@ -37,7 +39,7 @@ module lh_map_chk (
 
   // reference decode, bit by bit from the address map table
   function automatic decode_t decode(logic [33:0] line, logic [4:0] rows, logic two,
-                                     logic [111:0] masks);
+                                     logic [2:0] col_low, logic [111:0] masks);
     decode_t d;
     int pos;
     int rank_w;
@@ -45,7 +47,7 @@ module lh_map_chk (
     logic [6:0] base;
     logic [6:0] bits;
     d = '0;
-    d.valid_cfg = cfg_is_valid(rows, two, masks);
+    d.valid_cfg = cfg_is_valid(rows, two, col_low, masks);
     rank_w = (`LH_RANKS > 1 && two) ? 1 : 0;
     base = '0;
     pos = 0;
@@ -57,11 +59,13 @@ module lh_map_chk (
       base[2+b] = line[pos];
       pos++;
     end
+    for (int b = 0; b < 7; b++) if (b < int'(col_low)) d.addr[`LH_A_COL+b] = line[pos+b];
+    pos += int'(col_low);
     base[5] = line[pos];
     base[6] = line[pos+1];
     pos += 2;
-    for (int b = 0; b < 7; b++) d.addr[`LH_A_COL+b] = line[pos+b];
-    pos += 7;
+    for (int b = 0; b < 7; b++) if (b >= int'(col_low)) d.addr[`LH_A_COL+b] = line[pos+b-int'(col_low)];
+    pos += 7 - int'(col_low);
     if (rank_w > 0) begin
       base[1] = line[pos];
       pos++;
@@ -95,7 +99,7 @@ module lh_map_chk (
   logic          out_known;
 
   always_ff @(posedge clk) begin
-    expect_d1   <= decode(in_line, cfg_row_bits, cfg_two_ranks, cfg_xor);
+    expect_d1   <= decode(in_line, cfg_row_bits, cfg_two_ranks, cfg_col_low, cfg_xor);
     expect_d2   <= expect_d1;
     in_valid_d1 <= in_valid;
     in_valid_d2 <= in_valid_d1;
