@@ -626,6 +626,7 @@ port                    dir    width  meaning
 clk, rst_n              in     1
 cfg_row_bits            in     5      active ``MAP_CFG.ROW_BITS``
 cfg_two_ranks           in     1      active ``MAP_CFG.TWO_RANKS``
+cfg_col_low             in     3      active ``MAP_CFG.COL_LOW``
 cfg_xor                 in     112    masks, 16 bits each, from bit 0: sub, rank,
                                       bg0, bg1, bg2, bank0, bank1
 in_valid                in     1      a line address to decode
@@ -639,6 +640,16 @@ out_decerr              out    1      out of range (other outputs then unused)
 Each port has two ``lh_map`` instances, lane 0 for reads and lane 1 for
 writes, so that it can split one read line and one write line in the same
 cycle. On the ``lh_axi`` map ports, lane k is in slice k.
+
+The first stage registers the column, the row, the sub-bank, the base bits of
+the hashed fields, their row parities and the bits above the row. The second
+stage XORs base and parity and registers the record and the range check. The
+bank and column bits sit in the nine line bits between bg and rank in each of
+the five ``COL_LOW`` placements, and a five-way mux on ``cfg_col_low`` picks
+one in the first stage. The row parity does not depend on ``COL_LOW``, so the
+placement adds one mux level to the base bits and the column only. A
+``cfg_col_low`` above 4 selects the placement of 0, but it never becomes
+active because the apply refuses it.
 
 ``lh_map_check`` is a combinational module with the same ``cfg_*`` inputs and
 one output, ``valid``, that is high when the map is valid by the rule of the
@@ -670,6 +681,7 @@ apply_pending                  out    1      any apply waits (ports stop admitti
 irq                            out    1
 cfg_map_row_bits               out    5      active map
 cfg_map_two_ranks              out    1
+cfg_map_col_low                out    3
 cfg_map_xor                    out    112
 cfg_t_rcd .. cfg_t_rank        out    8      active timing, one port per register:
                                              t_rcd, t_rp, t_ras, t_rc, t_rrd_s,
@@ -1196,8 +1208,12 @@ check is a multiply. The apply uses it in the cycle after the write to
 appear together in the second cycle after the write. ``clear_all`` is one
 cycle long. It is raised by a refused apply, by an accepted apply that lowers
 T, raises RADIUS or changes REFS, by the first cycle of a configuration parity
-error, by an accepted map apply, and by an accepted timing apply that changes
+error, by an accepted map apply that changes ``MAP_CFG.ROW_BITS`` or
+``MAP_CFG.TWO_RANKS`` (``map_geometry_changed`` from ``lh_csr``, compared
+against the active copy), and by an accepted timing apply that changes
 ``REF_CTRL.FGR``, in each case in the cycle in which the new state first shows.
+A map apply that changes only the XOR masks or ``COL_LOW`` keeps every tracker
+word.
 The second subchannel receives ``RH_SEED`` rotated by 16 bits.
 
 Scheduler additions
