@@ -1578,7 +1578,7 @@ lh_phy     11,849   +1,347.7 ps  ``cfg_lat_wl`` to a delay RAM tile
 lh_ecc     36,590   +1,394.0 ps  ``wr_line`` to the encoder flops
 lh_csr     16,736   +535.9 ps    ``s_apb_paddr`` to ``s_apb_pslverr``
 lh_ref     1,041    +912.5 ps    ``cfg_ref_pullin`` to ``ref_pull_ok``
-lh_map     679      +1,709.0 ps  ``cfg_row_bits`` to a parity flop
+lh_map     704      +1,780.3 ps  ``in_line`` to a parity flop
 lh_axi     92,546   +898.7 ps    ``cfg_throttle_interval`` to
                                  ``map_valid``
 lh_mit     128,438  +217.4 ps    ``trig_bank`` to ``mit_cmd``
@@ -1587,9 +1587,10 @@ lh_sched   320,570  -463.9 ps    ``run`` to ``scrub_wr_ready``
 =========  =======  ===========  =====================================
 
 The lh_axi row was timed before its area changes, and lh_csr before the power
-registers. Every row but lh_sched was timed with all inputs at 30% of the
-period, so a path from a ``cfg_`` port is shorter under the present
-constraints. lh_sched failed in these groups with the pickers that narrowed
+registers. Every row but lh_sched and lh_map was timed with all inputs at 30%
+of the period, so a path from a ``cfg_`` port is shorter under the present
+constraints. The lh_map row includes the ``COL_LOW`` placement mux, which is
+not on its worst path. lh_sched failed in these groups with the pickers that narrowed
 the candidates level by level (238,907 cells). The second column is after the
 changes of `Column pick and write mode`_ and `Row pick`_. The pair orders of
 the five pickers take 108,182 of the 320,570 cells.
