@@ -61,7 +61,9 @@ module tb_lh_csr;
 
   logic [4:0] cfg_map_row_bits;
   logic cfg_map_two_ranks;
+  logic [`LH_COL_LOW_W-1:0] cfg_map_col_low;
   logic [111:0] cfg_map_xor;
+  logic rh_clear_all;
   logic [7:0] cfg_t_rcd;
   logic [7:0] cfg_t_rp;
   logic [7:0] cfg_t_ras;
@@ -142,6 +144,12 @@ module tb_lh_csr;
   int applied = 0;
   int refused = 0;
 
+  // tracker clears, expected after an apply that changes ROW_BITS, TWO_RANKS or FGR
+  int rh_clears = 0;
+  int clear_applies = 0;
+  int keep_applies = 0;
+  logic clear_expected = 1'b0;
+
   always #5 clk = ~clk;
 
   lh_csr dut (
@@ -176,7 +184,9 @@ module tb_lh_csr;
     .irq(irq),
     .cfg_map_row_bits(cfg_map_row_bits),
     .cfg_map_two_ranks(cfg_map_two_ranks),
+    .cfg_map_col_low(cfg_map_col_low),
     .cfg_map_xor(cfg_map_xor),
+    .rh_clear_all(rh_clear_all),
     .cfg_t_rcd(cfg_t_rcd),
     .cfg_t_rp(cfg_t_rp),
     .cfg_t_ras(cfg_t_ras),
@@ -236,6 +246,8 @@ module tb_lh_csr;
     .cfg_t_xs(),
     .cfg_t_xs_dll()
   );
+
+  always @(posedge clk) if (rst_n && rh_clear_all) rh_clears <= rh_clears + 1;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -453,6 +465,7 @@ module tb_lh_csr;
     xor_expected = {act("MAP_XOR3")[15:0], act("MAP_XOR2"), act("MAP_XOR1"), act("MAP_XOR0")};
     if (cfg_map_row_bits !== act("MAP_CFG")[4:0]) bad = {bad, " map_row_bits"};
     if (cfg_map_two_ranks !== act("MAP_CFG")[8]) bad = {bad, " map_two_ranks"};
+    if (cfg_map_col_low !== act("MAP_CFG")[`LH_MAP_CFG_COL_LOW+:`LH_COL_LOW_W]) bad = {bad, " map_col_low"};
     if (cfg_map_xor !== xor_expected) bad = {bad, " map_xor"};
     if (cfg_t_rcd !== act("T_RCD")[7:0]) bad = {bad, " t_rcd"};
     if (cfg_t_rp !== act("T_RP")[7:0]) bad = {bad, " t_rp"};
@@ -864,7 +877,13 @@ module tb_lh_csr;
   task automatic write_random_map(input logic make_valid);
     int row_bits = int'(rand_range(12, 16));
     logic two_ranks = Reduced == 0 && rand_below(2) != 0;
+    int col_low = int'(rand_below(`LH_COL_LOW_MAX + 1));
     logic [15:0] mask[7];
+    // often the active row width and ranks, so that an apply keeps the tracker words
+    if (rand_below(2) != 0) begin
+      row_bits = int'(act("MAP_CFG")[4:0]);
+      two_ranks = act("MAP_CFG")[8];
+    end
     for (int i = 0; i < 7; i++) begin
       mask[i] = rand_below(3) == 0 ? '0 : 16'(rand64());
       mask[i] &= 16'((32'd1 << row_bits) - 1);
@@ -876,8 +895,9 @@ module tb_lh_csr;
       mask[4] = '0;
     end
     if (!make_valid) begin
-      case (rand_below(5))
+      case (rand_below(6))
         0: row_bits = rand_below(2) != 0 ? int'(rand_below(12)) : int'(rand_range(17, 31));
+        4: col_low = int'(rand_range(`LH_COL_LOW_MAX + 1, 7));
         1: begin
           if (row_bits == 16) row_bits = 15;
           mask[rand_below(7)][rand_range(row_bits, 15)] = 1'b1;
@@ -892,7 +912,8 @@ module tb_lh_csr;
             else row_bits = 17;
       endcase
     end
-    write_mirrored(off("MAP_CFG"), lh_csr_pack_map_cfg(row_bits, int'(two_ranks)));
+    write_mirrored(off("MAP_CFG"), (lh_csr_pack_map_cfg(row_bits, int'(two_ranks)) &
+                                    ~field("LH_MAP_CFG_COL_LOW_MASK")) | (col_low << `LH_MAP_CFG_COL_LOW));
     write_mirrored(off("MAP_XOR0"), {mask[1], mask[0]});
     write_mirrored(off("MAP_XOR1"), {mask[3], mask[2]});
     write_mirrored(off("MAP_XOR2"), {mask[5], mask[4]});
@@ -955,6 +976,13 @@ module tb_lh_csr;
   task automatic take_apply(logic map, logic timing);
     logic map_ok = map_valid();
     logic timing_ok = timing_valid();
+    clear_expected = 1'b0;
+    if (map && map_ok && (mirror[off("MAP_CFG")][8:0] != act("MAP_CFG")[8:0])) clear_expected = 1'b1;
+    if (timing && timing_ok && (mirror[off("REF_CTRL")][0] != act("REF_CTRL")[0])) clear_expected = 1'b1;
+    if (map && map_ok) begin
+      if (clear_expected) clear_applies++;
+      else keep_applies++;
+    end
     if (map) begin
       if (map_ok) begin
         foreach (reg_kind[addr]) if (reg_kind[addr] == "map") active[addr] = mirror[addr];
@@ -983,6 +1011,7 @@ module tb_lh_csr;
   task automatic apply_when_quiescent(logic map, logic timing, logic rewrite);
     logic [31:0] request = (map ? field("LH_APPLY_MAP") : '0) | (timing ? field("LH_APPLY_TIMING") : '0);
     int wait_cycles = int'(rand_range(1, 30));
+    int clears_before = rh_clears;
     quiescent = 1'b0;
     write_mirrored(off("APPLY"), request);
     mirror_pending_map |= map;
@@ -1012,16 +1041,25 @@ module tb_lh_csr;
     settle();
     check_active("after apply");
     check_all_regs("after apply");
+    check_clears(clears_before, "apply when quiescent");
   endtask
 
   task automatic apply_already_quiescent(logic map, logic timing);
     logic [31:0] request = (map ? field("LH_APPLY_MAP") : '0) | (timing ? field("LH_APPLY_TIMING") : '0);
+    int clears_before = rh_clears;
     quiescent = 1'b1;
     write_mirrored(off("APPLY"), request);
     take_apply(map, timing);
     repeat (4) @(negedge clk);
     check_active("apply while quiescent");
     check_all_regs("apply while quiescent");
+    check_clears(clears_before, "apply while quiescent");
+  endtask
+
+  task automatic check_clears(int clears_before, string where);
+    if (rh_clears - clears_before != int'(clear_expected))
+      fail($sformatf("%s: %0d tracker clears, expected %0d", where, rh_clears - clears_before,
+                     int'(clear_expected)));
   endtask
 
   task automatic test_apply();
@@ -1202,6 +1240,8 @@ module tb_lh_csr;
 
     $display("%0d apb accesses, %0d applies taken, %0d refused, %0d cycles", accesses, applied,
              refused, cycles);
+    $display("map applies: %0d cleared the tracker, %0d kept it", clear_applies, keep_applies);
+    if (clear_applies == 0 || keep_applies == 0) fail("map applies did not take both tracker outcomes");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

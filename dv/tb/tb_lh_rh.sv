@@ -470,11 +470,13 @@ module tb_lh_rh;
     apply(40, 4, min_prob(40), 32'h1111_2222);
     idle_cycles(4);
     for (int round = 0; round < 300; round++) begin
-      // a map apply changes the row width only when quiescent
+      // a map apply changes the row width only when quiescent, and clears the words only then
       if (round % 50 == 49) begin
+        int new_row_bits;
         idle_cycles(4);
-        row_bits = 12 + rand_below(5);
-        pulse_clear = 1'b1;
+        new_row_bits = 12 + rand_below(5);
+        pulse_clear = new_row_bits != row_bits;
+        row_bits = new_row_bits;
         idle_cycles(1);
       end
       // S of a light sub-bank left above a lowered L
