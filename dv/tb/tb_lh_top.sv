@@ -709,6 +709,23 @@ module tb_lh_top;
       for (int s = 0; s < SUBCH; s++)
         if (phy_cmd0[s][3:0] == `LH_OP_REFAB || phy_cmd0[s][3:0] == `LH_OP_REFSB) refresh_count++;
 
+  // ACT and column commands in the same window, from both command slots
+  longint act_count;
+  longint cas_count;
+
+  function automatic bit is_column_op(logic [3:0] op);
+    return op == `LH_OP_RD || op == `LH_OP_RDA || op == `LH_OP_WR || op == `LH_OP_WRA;
+  endfunction
+
+  always @(posedge clk)
+    if (refresh_counting && rst_n)
+      for (int s = 0; s < SUBCH; s++) begin
+        if (phy_cmd0[s][3:0] == `LH_OP_ACT) act_count++;
+        if (phy_cmd1[s][3:0] == `LH_OP_ACT) act_count++;
+        if (is_column_op(phy_cmd0[s][3:0])) cas_count++;
+        if (is_column_op(phy_cmd1[s][3:0])) cas_count++;
+      end
+
   // one port reading its own region in 1 KiB bursts
   task automatic sequential_stream(int port);
     int n;

@@ -256,6 +256,8 @@
         write_start += agents[p].write_bytes;
       end
       refresh_count = 0;
+      act_count = 0;
+      cas_count = 0;
       refresh_counting = 1'b1;
       repeat (window) @(negedge clk);
       refresh_counting = 1'b0;
@@ -270,6 +272,8 @@
       percent = 100.0 * real'(read_bytes + write_bytes) / real'(window * peak);
       $display("bandwidth: %0d read and %0d written bytes in %0d cycles after %0d of warm-up, %0d refresh commands",
                read_bytes, write_bytes, window, warmup, refreshes);
+      $display("ACTS %0d ACT, %0d column commands, %0.3f ACT per column command", act_count, cas_count,
+               cas_count == 0 ? 0.0 : real'(act_count) / real'(cas_count));
       stop_background(100000);
     endtask
 
