@@ -647,6 +647,7 @@ port                    dir    width  meaning
 clk, rst_n              in     1
 cfg_row_bits            in     5      active ``MAP_CFG.ROW_BITS``
 cfg_two_ranks           in     1      active ``MAP_CFG.TWO_RANKS``
+cfg_col_low             in     3      active ``MAP_CFG.COL_LOW``
 cfg_xor                 in     112    masks, 16 bits each, from bit 0: sub, rank,
                                       bg0, bg1, bg2, bank0, bank1
 in_valid                in     1      a line address to decode
@@ -660,6 +661,16 @@ out_decerr              out    1      out of range (other outputs then unused)
 Each port has two ``lh_map`` instances, lane 0 for reads and lane 1 for
 writes, so that it can split one read line and one write line in the same
 cycle. On the ``lh_axi`` map ports, lane k is in slice k.
+
+The first stage registers the column, the row, the sub-bank, the base bits of
+the hashed fields, their row parities and the bits above the row. The second
+stage XORs base and parity and registers the record and the range check. The
+bank and column bits sit in the nine line bits between bg and rank in each of
+the five ``COL_LOW`` placements, and a five-way mux on ``cfg_col_low`` picks
+one in the first stage. The row parity does not depend on ``COL_LOW``, so the
+placement adds one mux level to the base bits and the column only. A
+``cfg_col_low`` above 4 selects the placement of 0, but it never becomes
+active because the apply refuses it.
 
 ``lh_map_check`` is a combinational module with the same ``cfg_*`` inputs and
 one output, ``valid``, that is high when the map is valid by the rule of the
@@ -691,6 +702,7 @@ apply_pending                  out    1      any apply waits (ports stop admitti
 irq                            out    1
 cfg_map_row_bits               out    5      active map
 cfg_map_two_ranks              out    1
+cfg_map_col_low                out    3
 cfg_map_xor                    out    112
 cfg_t_rcd .. cfg_t_rank        out    8      active timing, one port per register:
                                              t_rcd, t_rp, t_ras, t_rc, t_rrd_s,
@@ -1217,8 +1229,12 @@ check is a multiply. The apply uses it in the cycle after the write to
 appear together in the second cycle after the write. ``clear_all`` is one
 cycle long. It is raised by a refused apply, by an accepted apply that lowers
 T, raises RADIUS or changes REFS, by the first cycle of a configuration parity
-error, by an accepted map apply, and by an accepted timing apply that changes
+error, by an accepted map apply that changes ``MAP_CFG.ROW_BITS`` or
+``MAP_CFG.TWO_RANKS`` (``map_geometry_changed`` from ``lh_csr``, compared
+against the active copy), and by an accepted timing apply that changes
 ``REF_CTRL.FGR``, in each case in the cycle in which the new state first shows.
+A map apply that changes only the XOR masks or ``COL_LOW`` keeps every tracker
+word.
 The second subchannel receives ``RH_SEED`` rotated by 16 bits.
 
 Scheduler additions
@@ -1583,7 +1599,7 @@ lh_phy     11,849   +1,347.7 ps  ``cfg_lat_wl`` to a delay RAM tile
 lh_ecc     36,590   +1,394.0 ps  ``wr_line`` to the encoder flops
 lh_csr     16,736   +535.9 ps    ``s_apb_paddr`` to ``s_apb_pslverr``
 lh_ref     1,041    +912.5 ps    ``cfg_ref_pullin`` to ``ref_pull_ok``
-lh_map     679      +1,709.0 ps  ``cfg_row_bits`` to a parity flop
+lh_map     704      +1,780.3 ps  ``in_line`` to a parity flop
 lh_axi     92,546   +898.7 ps    ``cfg_throttle_interval`` to
                                  ``map_valid``
 lh_mit     128,438  +217.4 ps    ``trig_bank`` to ``mit_cmd``
@@ -1592,9 +1608,10 @@ lh_sched   320,570  -463.9 ps    ``run`` to ``scrub_wr_ready``
 =========  =======  ===========  =====================================
 
 The lh_axi row was timed before its area changes, and lh_csr before the power
-registers. Every row but lh_sched was timed with all inputs at 30% of the
-period, so a path from a ``cfg_`` port is shorter under the present
-constraints. lh_sched failed in these groups with the pickers that narrowed
+registers. Every row but lh_sched and lh_map was timed with all inputs at 30%
+of the period, so a path from a ``cfg_`` port is shorter under the present
+constraints. The lh_map row includes the ``COL_LOW`` placement mux, which is
+not on its worst path. lh_sched failed in these groups with the pickers that narrowed
 the candidates level by level (238,907 cells). The second column is after the
 changes of `Column pick and write mode`_ and `Row pick`_. The pair orders of
 the five pickers take 108,182 of the 320,570 cells.

@@ -256,6 +256,8 @@
         write_start += agents[p].write_bytes;
       end
       refresh_count = 0;
+      act_count = 0;
+      cas_count = 0;
       refresh_counting = 1'b1;
       repeat (window) @(negedge clk);
       refresh_counting = 1'b0;
@@ -270,6 +272,8 @@
       percent = 100.0 * real'(read_bytes + write_bytes) / real'(window * peak);
       $display("bandwidth: %0d read and %0d written bytes in %0d cycles after %0d of warm-up, %0d refresh commands",
                read_bytes, write_bytes, window, warmup, refreshes);
+      $display("ACTS %0d ACT, %0d column commands, %0.3f ACT per column command", act_count, cas_count,
+               cas_count == 0 ? 0.0 : real'(act_count) / real'(cas_count));
       stop_background(100000);
     endtask
 
@@ -295,8 +299,8 @@
         if (phase == 1) bring_up(0, 0, 200, 624);
         for (int i = 0; i < 400; i++) begin
           longint line;
-          // bank bits of the line address are zero, so every access meets bank index 0
-          line = (longint'($urandom % 4096) << 6) | longint'($urandom % 16);
+          // bank index 0 of any bank group, so every access meets the banks that refresh takes
+          line = line_of($urandom % 2, $urandom % 2, $urandom % 8, 0, $urandom % 16, $urandom % 128);
           queue(i % 4, make_burst(i % 3 == 0, i % 4, line * 64, 1, 6, 1, 0));
           if (i % 32 == 31) wait_idle(20000);
         end
