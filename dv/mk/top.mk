@@ -46,6 +46,9 @@ TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_b
 	rh_refresh_bound rh_radius2 rh_benign rh_benign_bw rh_benign_bw_seq rh_escape rh_fail_closed rh_cfg_parity \
 	rh_word_parity rh_meter rh_telemetry
 
+# T_RC 3, the shortest ACT spacing of one bank that the short timing allows, and map applies after traffic
+TOP_RH_MODES += rh_back_to_back_trc3 rh_map_apply
+
 # the benign random-read port beside a write attack on one bank
 # the benign bandwidth runs took about 860 seconds on a loaded machine, close to the default limit
 TOP_RH_MODES += rh_benign_bw_write
@@ -77,13 +80,13 @@ $(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))
 
 # benign ACTs recorded at the PHY, full build only
 # 640,000 cycles each, about 15 minutes with coverage on a loaded machine
-$(foreach k,seq random zipf,$(eval RUN_LIMIT_top_rh_benign_acts_$(k) := 1800))
-$(foreach k,seq random zipf,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),top_smoke,tb_lh_top,\
+$(foreach k,seq random zipf seqbw,$(eval RUN_LIMIT_top_rh_benign_acts_$(k) := 1800))
+$(foreach k,seq random zipf seqbw,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),top_smoke,tb_lh_top,\
 	+mode=rh_benign_acts_$(k) +acts_file=$(BUILD)/top_rh_benign_acts_$(k)/acts.txt)))
 
 # the two top-level builds take longest, so make test starts them first, and once they are
 # built the modes that simulate longest, the 640,000-cycle runs ahead of the others
-TOP_FIRST := top_smoke top_reduced $(addprefix top_rh_benign_acts_,seq random zipf) $(addprefix top_,$(TOP_RH_MODES)) \
+TOP_FIRST := top_smoke top_reduced $(addprefix top_rh_benign_acts_,seq random zipf seqbw) $(addprefix top_,$(TOP_RH_MODES)) \
 	top_pm_attack top_reduced_pm_attack top_pm_idle top_pm_idle_regs
 TESTS := $(foreach test,$(TOP_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
 	$(filter-out top_%,$(TESTS))

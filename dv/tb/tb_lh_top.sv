@@ -453,9 +453,9 @@ module tb_lh_top;
     end
   endtask
 
+  // capacity of the model's map, which follows the map that a test applies
   function automatic longint capacity_lines();
-    // default map: 16 row bits, two ranks in the full build
-    return longint'(1) << ((REDUCED ? 0 : 1) + (REDUCED ? 1 : 3) + 2 + 7 + (REDUCED ? 0 : 1) + 16);
+    return lh_map_dpi_capacity();
   endfunction
 
   function automatic axi_burst make_burst(bit is_write, int id, longint address, int length,
@@ -822,7 +822,9 @@ module tb_lh_top;
       "rh_many": rh.run_rh_many();
       "rh_rotate": rh.run_rh_rotate();
       "rh_heavy_exit": rh.run_rh_heavy_exit();
-      "rh_back_to_back": rh.run_rh_back_to_back();
+      "rh_back_to_back": rh.run_rh_back_to_back(4);
+      "rh_back_to_back_trc3": rh.run_rh_back_to_back(3);
+      "rh_map_apply": rh.run_rh_map_apply();
       "rh_thresholds": rh.run_rh_thresholds();
       "rh_refresh_bound": rh.run_rh_refresh_bound();
       "rh_radius2": rh.run_rh_radius2();
@@ -832,7 +834,7 @@ module tb_lh_top;
       "rh_benign_bw_write": rh.run_rh_benign_bandwidth(1'b0, 80.0, 1'b1);
       "rh_escape": rh.run_rh_escape();
 `endif
-      "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf":
+      "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf", "rh_benign_acts_seqbw":
       benign.run_rh_benign_acts(mode.substr(15, mode.len() - 1));
       "ecc_fail_stuck": ecc.run_ecc_fail(FAULT_STUCK);
       "ecc_fail_random": ecc.run_ecc_fail(FAULT_RANDOM);

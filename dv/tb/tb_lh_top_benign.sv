@@ -145,6 +145,13 @@
           random_stream(2);
           random_stream(3);
         join_none
+        "seqbw":
+        fork
+          sequential_stream(0);
+          sequential_stream(1);
+          sequential_stream(2);
+          sequential_stream(3);
+        join_none
         default:
         fork
           hot_page_stream(0);
@@ -177,7 +184,8 @@
         $display("ERROR the block did tracker work at the reset configuration: %0d ACTs of other rows, %0d mitigations, %0d mitigation ACTs, %0d entries into HEAVY",
                  foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
       end
-      errors += tb_benign_acts_replay(test_name(name), kind != "zipf", BenignSpan, path);
+      // the hot set and the regions of seq_bw stay where they are, so their rows are not moved
+      errors += tb_benign_acts_replay(test_name(name), kind != "zipf" && kind != "seqbw", BenignSpan, path);
     endtask
 
     // two boundaries of every rank after the apply, so that the sub-banks that the new REFS made

@@ -59,6 +59,7 @@
   bit demand_rows[longint];
   int demand_port[longint];
   longint foreign_acts;
+  int foreign_bank_acts[longint];
   longint acts_seen;
   longint last_act[longint];
   longint act_gaps[int];
@@ -106,7 +107,10 @@
     key = row_key(sub, int'(word[`LH_C_RANK]), int'(word[`LH_C_BANK-1:`LH_C_BG]),
                   int'(word[`LH_C_ROW-1:`LH_C_BANK]), int'(word[`LH_C_COL-1:`LH_C_ROW]));
     acts_seen++;
-    if (!demand_rows.exists(key)) foreign_acts++;
+    if (!demand_rows.exists(key)) begin
+      foreign_acts++;
+      foreign_bank_acts[bank_key(key)]++;
+    end
     if (bank_key(key) == watch_bank) watch_log.push_back(int'(word[`LH_C_COL-1:`LH_C_ROW]));
     sub_bank = bank_key(key) | (key & 16'hffff) / SUB_BANK_ROWS;
     if (last_act.exists(sub_bank) && cycle - last_act[sub_bank] < 8) act_gaps[int'(cycle - last_act[sub_bank])]++;
@@ -719,12 +723,14 @@
 
     // ACTs to one sub-bank T_RC apart with ACTs to other sub-banks in every cycle between, so that
     // the tracker pipeline holds other sub-banks whenever one comes back. Four attackers on banks of
-    // four bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle. The
-    // timing rules would let a bank take an ACT three cycles after the last, but the block spaces
-    // them four cycles apart at best, so T_RC is 4 and four banks fill the cycles between.
-    task automatic run_rh_back_to_back();
+    // four bank groups read with closed pages at T_RCD, T_RAS, T_RP and T_RTP of one cycle, which
+    // let a bank take an ACT three cycles after the last. At T_RC 4 four banks fill the cycles
+    // between, and T_RC 3 asks for the shortest spacing that the timing rules allow.
+    task automatic run_rh_back_to_back(int row_cycle);
+      string name;
+      name = row_cycle == 4 ? "rh_back_to_back" : $sformatf("rh_back_to_back_trc%0d", row_cycle);
       watchdog = 1000000;
-      short_timing(1, 1, 1, 4, 1);
+      short_timing(1, 1, 1, row_cycle, 1);
       closed_page();
       rh_configure(2, 32, 16, 16384, 8);
       rh_watch = 1'b1;
@@ -743,12 +749,12 @@
       for (int port = 0; port < 4; port++) start_attack(port);
       wait_boundaries(2, 200000);
       for (int port = 0; port < 4; port++) stop_attack(port, 20000);
-      rh_report("rh_back_to_back");
+      rh_report(name);
       expect_mitigations("back-to-back attack");
       foreach (act_gaps[g]) $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart",
-                                     test_name("rh_back_to_back"), act_gaps[g], g);
+                                     test_name(name), act_gaps[g], g);
       $display("RH %s %0d ACT pairs to one sub-bank %0d cycles apart with other sub-banks in every cycle between",
-               test_name("rh_back_to_back"), tight_pairs, tight_gap);
+               test_name(name), tight_pairs, tight_gap);
       if (tight_pairs == 0) begin
         errors++;
         $display("ERROR no two ACTs to one sub-bank %0d cycles apart with ACTs to other sub-banks between",
@@ -958,6 +964,203 @@
         errors++;
         $display("ERROR sample count outside five standard deviations of the sampling probability");
       end
+    endtask
+
+    // map registers and an apply that has taken effect, the model's map following it
+    task automatic map_apply(int map_cfg, int masks[4], string what);
+      int status;
+      longint start;
+      apb_set(`LH_REG_MAP_XOR0, masks[0]);
+      apb_set(`LH_REG_MAP_XOR1, masks[1]);
+      apb_set(`LH_REG_MAP_XOR2, masks[2]);
+      apb_set(`LH_REG_MAP_XOR3, masks[3]);
+      apb_set(`LH_REG_MAP_CFG, map_cfg);
+      apb_set(`LH_REG_APPLY, 1);
+      start = cycle;
+      do begin
+        apb_read(`LH_REG_STATUS, status);
+        if (cycle - start > 20000) begin
+          errors++;
+          $display("ERROR %s still pending after 20000 cycles", what);
+          return;
+        end
+      end while (status[2]);
+      if (status[4]) begin
+        errors++;
+        $display("ERROR %s refused, STATUS %h", what, status);
+      end
+      lh_map_dpi_set_cfg(REDUCED, map_cfg, masks[0], masks[1], masks[2], masks[3]);
+      foreach (agents[p]) agents[p].capacity = capacity_lines();
+      // a line now lies at another DRAM location, so the reference memory starts again
+      lh_mem_reset();
+      $display("RH %s %s at cycle %0d, MAP_CFG %h, masks %h %h %h %h", test_name("rh_map_apply"), what, cycle,
+               map_cfg, masks[0], masks[1], masks[2], masks[3]);
+    endtask
+
+    task automatic read_modes(output int counts[6]);
+      int addresses[6] = '{REG_RH_MIT_COUNT, REG_RH_MIT_SAMPLE, REG_RH_MIT_ACTS, REG_RH_TO_HEAVY,
+                           REG_RH_HEAVY_WINDOWS, REG_RH_TO_LIGHT};
+      foreach (addresses[k]) read_counter(addresses[k], counts[k]);
+    endtask
+
+    task automatic benign_span(longint cycles);
+      background_on = 1'b1;
+      fork
+        random_stream(1);
+        random_stream(2);
+        random_stream(3);
+      join_none
+      repeat (cycles) @(negedge clk);
+      stop_background(50000);
+    endtask
+
+    // the row of the hammer, in the current map, until it has taken a number of ACTs
+    // the ACT count at the first mitigation ACT in the bank is taken, as the counter is polled
+    task automatic hammer_row(int row, longint target, longint limit, bit until_trigger, output bit triggered,
+                              output int acts_at_trigger);
+      longint key;
+      longint start;
+      int mitigations;
+      key = row_key(0, 0, 1, 0, row);
+      set_attack(0, {row});
+      foreign_bank_acts.delete();
+      start_attack(0);
+      start = cycle;
+      triggered = 1'b0;
+      acts_at_trigger = 0;
+      while (row_window_acts[key] < target && cycle - start < limit && !triggered) begin
+        @(negedge clk);
+        if (until_trigger && foreign_bank_acts.exists(bank_key(key))) begin
+          if (acts_at_trigger == 0) acts_at_trigger = row_window_acts[key];
+          read_counter(REG_RH_MIT_COUNT, mitigations);
+          triggered = mitigations != 0;
+        end
+      end
+      stop_attack(0, 20000);
+    endtask
+
+    // Map applies after traffic at the reset T and L and a window longer than the test. An apply
+    // of new masks and COL_LOW must keep every tracker word, so a row hammered to 3,000 ACTs before
+    // it reaches T with its next 1,096 or so, and benign traffic after it changes no mode counter.
+    // An apply of new ROW_BITS makes every sub-bank fresh HEAVY, so one row in each of the 128 banks
+    // is sampled at PROB 1/4 and its bank sees mitigation ACTs.
+    task automatic run_rh_map_apply();
+      int masks[4] = '{'h0022_0011, 'h0208_0104, 'h0840_0410, 'h0081};
+      int counts_before[6];
+      int counts_after[6];
+      int threshold;
+      int first_acts;
+      int second_acts;
+      longint key;
+      bit triggered;
+      int trigger_acts;
+      int missing;
+      watchdog = 2000000;
+      threshold = 4096;
+      short_timing(1, 2, 2, 4, 1);
+      closed_page();
+      apb_set(REG_RH_PROB, 16384);
+      apb_set(`LH_REG_APPLY, APPLY_TRACKER);
+      rh_radius = 1;
+      rh_threshold = threshold;
+      rh_window = 2 * 8192;
+      oracle_config(1, 4 * (threshold + 4));
+      rh_watch = 1'b1;
+      watch_bank = row_key(0, 0, 1, 0, 0);
+      key = row_key(0, 0, 1, 0, 5000);
+
+      // traffic before the apply
+      background_on = 1'b1;
+      fork
+        random_stream(1);
+        random_stream(2);
+        random_stream(3);
+      join_none
+      hammer_row(5000, 3000, 200000, 1'b0, triggered, trigger_acts);
+      stop_background(50000);
+      first_acts = row_window_acts[key];
+      read_modes(counts_before);
+      $display("RH %s row 5000 took %0d ACTs before the apply, counters %p", test_name("rh_map_apply"),
+               first_acts, counts_before);
+      if (counts_before.sum() != 0) begin
+        errors++;
+        $display("ERROR tracker counters moved before the apply: %p", counts_before);
+      end
+
+      // masks and COL_LOW only
+      map_apply(16 | (REDUCED ? 0 : MAP_CFG_TWO_RANKS) | (1 << MAP_CFG_COL_LOW_SHIFT), masks, "apply of masks and COL_LOW 1");
+      benign_span(30000);
+      read_modes(counts_after);
+      $display("RH %s after benign traffic on the new map, counters %p", test_name("rh_map_apply"), counts_after);
+      if (counts_after != counts_before) begin
+        errors++;
+        $display("ERROR a map apply that keeps ROW_BITS and TWO_RANKS moved the tracker counters: %p before, %p after",
+                 counts_before, counts_after);
+      end
+      if (foreign_acts != 0) begin
+        errors++;
+        $display("ERROR %0d ACTs of rows that no port asked for after the apply", foreign_acts);
+      end
+
+      // the same DRAM row through the new map, which reaches T only with its count kept
+      hammer_row(5000, threshold + 200, 200000, 1'b1, triggered, trigger_acts);
+      second_acts = row_window_acts[key] - first_acts;
+      $display("RH %s row 5000 took %0d ACTs after the apply, the first mitigation ACT in its bank at %0d in all (%0s)",
+               test_name("rh_map_apply"), second_acts, trigger_acts, triggered ? "count trigger" : "no count trigger");
+      if (!triggered || trigger_acts > threshold + 2 || trigger_acts - first_acts >= threshold) begin
+        errors++;
+        $display("ERROR the hammered row was not mitigated at T %0d over the apply (%0d ACTs before it, %0d in all at the first mitigation ACT)",
+                 threshold, first_acts, trigger_acts);
+      end
+      wait_idle(20000);
+
+      // ROW_BITS 15
+      read_modes(counts_before);
+      foreign_bank_acts.delete();
+      map_apply(15 | (REDUCED ? 0 : MAP_CFG_TWO_RANKS) | (1 << MAP_CFG_COL_LOW_SHIFT), masks, "apply of ROW_BITS 15");
+      missing = 0;
+      foreach (attack_lines[port]) attack_lines[port].delete();
+      for (int b = 0; b < (REDUCED ? 8 : 128); b++) begin
+        int sub;
+        int rank;
+        int bg;
+        int bank;
+        int row;
+        longint line;
+        sub = REDUCED ? 0 : b % 2;
+        rank = REDUCED ? 0 : (b / 2) % 2;
+        bg = REDUCED ? b % 2 : (b / 4) % 8;
+        bank = REDUCED ? b / 2 : b / 32;
+        // every sub-bank index in turn, away from its edges
+        row = (b % 4) * (1 << 13) + 1000 + b;
+        line = line_of(sub, rank, bg, bank, row, 0);
+        attack_lines[b % 4].push_back(line);
+      end
+      for (int port = 0; port < 4; port++) start_attack(port);
+      repeat (40000) @(negedge clk);
+      for (int port = 0; port < 4; port++) stop_attack(port, 20000);
+      for (int b = 0; b < (REDUCED ? 8 : 128); b++) begin
+        longint bank;
+        int sub;
+        int rank;
+        int bg;
+        int bank_index;
+        sub = REDUCED ? 0 : b % 2;
+        rank = REDUCED ? 0 : (b / 2) % 2;
+        bg = REDUCED ? b % 2 : (b / 4) % 8;
+        bank_index = REDUCED ? b / 2 : b / 32;
+        bank = row_key(sub, rank, bg, bank_index, 0);
+        if (!foreign_bank_acts.exists(bank)) missing++;
+      end
+      read_modes(counts_after);
+      $display("RH %s after the apply of ROW_BITS 15, counters %p, %0d of %0d banks without a mitigation ACT",
+               test_name("rh_map_apply"), counts_after, missing, REDUCED ? 8 : 128);
+      if (missing != 0 || counts_after[1] == counts_before[1]) begin
+        errors++;
+        $display("ERROR %0d banks saw no sampled mitigation after the apply of new ROW_BITS (%0d samples)", missing,
+                 counts_after[1] - counts_before[1]);
+      end
+      rh_report("rh_map_apply");
     endtask
 
   endclass
