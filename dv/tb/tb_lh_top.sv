@@ -417,6 +417,25 @@ module tb_lh_top;
 `endif
   endfunction
 
+  // +map_col_low=N runs a mode at another COL_LOW, programmed before the ports open
+  task automatic map_col_low();
+    int col_low;
+    int map_cfg;
+    int status;
+    if (!$value$plusargs("map_col_low=%d", col_low)) return;
+    map_cfg = (REDUCED ? 16 : 16 | MAP_CFG_TWO_RANKS) | (col_low << MAP_CFG_COL_LOW_SHIFT);
+    apb_write(`LH_REG_MAP_CFG, map_cfg);
+    apb_write(`LH_REG_APPLY, 1);
+    apb_run_queue();
+    do apb_read(`LH_REG_STATUS, status); while (status[2]);
+    if (status[4]) begin
+      errors++;
+      $display("ERROR map apply of COL_LOW %0d refused", col_low);
+    end
+    lh_map_dpi_set_cfg(REDUCED, map_cfg, 0, 0, 0, 0);
+    $display("map: COL_LOW %0d", col_low);
+  endtask
+
   // reset, configure and open the ports
   task automatic bring_up(bit fgr, bit sb_en, int refi, int refi2);
     models_config(fgr, sb_en, refi, refi2);
@@ -432,6 +451,7 @@ module tb_lh_top;
     apb_run_queue();
     waiting_for = "PHY init done";
     while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
+    map_col_low();
     tb_lh_top_enable();
     // ENABLE takes effect in the access cycle, a cycle before PREADY, so the ports open first
     foreach (agents[p]) agents[p].ports_open = 1'b1;
