@@ -417,6 +417,25 @@ module tb_lh_top;
 `endif
   endfunction
 
+  // +map_col_low=N runs a mode at another COL_LOW, programmed before the ports open
+  task automatic map_col_low();
+    int col_low;
+    int map_cfg;
+    int status;
+    if (!$value$plusargs("map_col_low=%d", col_low)) return;
+    map_cfg = (REDUCED ? 16 : 16 | MAP_CFG_TWO_RANKS) | (col_low << MAP_CFG_COL_LOW_SHIFT);
+    apb_write(`LH_REG_MAP_CFG, map_cfg);
+    apb_write(`LH_REG_APPLY, 1);
+    apb_run_queue();
+    do apb_read(`LH_REG_STATUS, status); while (status[2]);
+    if (status[4]) begin
+      errors++;
+      $display("ERROR map apply of COL_LOW %0d refused", col_low);
+    end
+    lh_map_dpi_set_cfg(REDUCED, map_cfg, 0, 0, 0, 0);
+    $display("map: COL_LOW %0d", col_low);
+  endtask
+
   // reset, configure and open the ports
   task automatic bring_up(bit fgr, bit sb_en, int refi, int refi2);
     models_config(fgr, sb_en, refi, refi2);
@@ -432,6 +451,7 @@ module tb_lh_top;
     apb_run_queue();
     waiting_for = "PHY init done";
     while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
+    map_col_low();
     tb_lh_top_enable();
     // ENABLE takes effect in the access cycle, a cycle before PREADY, so the ports open first
     foreach (agents[p]) agents[p].ports_open = 1'b1;
@@ -453,9 +473,9 @@ module tb_lh_top;
     end
   endtask
 
+  // capacity of the model's map, which follows the map that a test applies
   function automatic longint capacity_lines();
-    // default map: 16 row bits, two ranks in the full build
-    return longint'(1) << ((REDUCED ? 0 : 1) + (REDUCED ? 1 : 3) + 2 + 7 + (REDUCED ? 0 : 1) + 16);
+    return lh_map_dpi_capacity();
   endfunction
 
   function automatic axi_burst make_burst(bit is_write, int id, longint address, int length,
@@ -839,7 +859,9 @@ module tb_lh_top;
       "rh_many": rh.run_rh_many();
       "rh_rotate": rh.run_rh_rotate();
       "rh_heavy_exit": rh.run_rh_heavy_exit();
-      "rh_back_to_back": rh.run_rh_back_to_back();
+      "rh_back_to_back": rh.run_rh_back_to_back(4);
+      "rh_back_to_back_trc3": rh.run_rh_back_to_back(3);
+      "rh_map_apply": rh.run_rh_map_apply();
       "rh_thresholds": rh.run_rh_thresholds();
       "rh_refresh_bound": rh.run_rh_refresh_bound();
       "rh_radius2": rh.run_rh_radius2();
@@ -849,7 +871,7 @@ module tb_lh_top;
       "rh_benign_bw_write": rh.run_rh_benign_bandwidth(1'b0, 80.0, 1'b1);
       "rh_escape": rh.run_rh_escape();
 `endif
-      "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf":
+      "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf", "rh_benign_acts_seqbw":
       benign.run_rh_benign_acts(mode.substr(15, mode.len() - 1));
       "ecc_fail_stuck": ecc.run_ecc_fail(FAULT_STUCK);
       "ecc_fail_random": ecc.run_ecc_fail(FAULT_RANDOM);
