@@ -279,3 +279,128 @@ ACT, and a refresh at its bound meeting a mitigation ACT, and found them sound.
      - The figures are taken from synthesis instead: the five picks take
        108,182 cells where they took 26,291.
      - ``make synth-unit UNIT=lh_sched``
+
+Map, port buffers and scheduler ownership
+-----------------------------------------
+
+A later review of main found the faults in the first rows below, and the
+plan was changed for each. The changed plan was then read by one reviewer who
+had no part in it and worked from the requirements and the changed plan
+alone, and that reading found P1 to P5. Rows whose fix is marked not built
+are changes of the scheduler that are specified in the plan but are not in
+this release (see the known issues of the README).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - M1
+     - A port rereads a 16 MiB region in sequence. The map puts subchannel,
+       bank group and bank in the lowest line bits, so nearly every line
+       opens a row, and each row takes about 2,638 ACTs per 32 ms window.
+       The 64 sub-banks of the region enter HEAVY at any T that the count
+       field allows.
+     - missed target
+     - ``MAP_CFG.COL_LOW`` places 0 to 4 low column bits between the bank
+       group bits and the bank bits (reset 3), so a stream visits each row
+       for eight lines.
+     - ``lh_map_full`` (every ``COL_LOW``), ``lh_rh_benign`` and
+       ``top_rh_benign_acts_seqbw``; the region still reaches L in
+       ``lh_rh_benign`` (failing)
+   * - M2
+     - With write insertion held, W stops once the four-line queue toward
+       the map is full, so at most 11 of the 32 write data buffer lines
+       ever hold data.
+     - missed target
+     - Every described line waits beside its slot in a queue as deep as
+       the buffer, and W fills any described line.
+     - ``lh_axi_wdb_stall``, cover point ``cp_wdb_full``
+   * - M3
+     - Lines held in the attacked subchannel fill that subchannel's ROB
+       bank. The splitter waits for the smaller room of the two banks, so
+       the port's reads to the other subchannel stop as well.
+     - missed target
+     - A read line waits only for room in the ROB bank of its own
+       subchannel, and slots are still taken in AR order within each bank.
+     - ``lh_axi_rob_sub`` (fails on the earlier splitter)
+   * - M4
+     - A row opened for an aged read miss is closed again when the bus
+       turns to write mode and write hits fill the run while an aged write
+       miss waits at the same bank, so the two aged misses take the bank in
+       turn.
+     - starvation
+     - The oldest aged miss of a bank owns it until its column command.
+       Not built.
+     - none in this release
+   * - M5
+     - An aged write forces write mode for one command, so a port that
+       writes one bank row after row pays a bus turn for every write.
+     - missed target
+     - A forced write run over a capped snapshot of the ready writes.
+       Not built.
+     - ``top_rh_benign_bw_write`` (failing)
+   * - M6
+     - The starvation bound charges every entry ahead several full row
+       cycles and bus turns, which gives 25 ms at the reset configuration.
+     - unusable bound
+     - The bound is to be restated per command cost and proved by
+       composing the proved lemmas. Not built.
+     - ``lh_sched_starve_chk`` checks the present formula
+   * - M7
+     - At ``T_RC`` 3, with ``T_RCD``, ``T_RAS``, ``T_RP`` and ``T_RTP`` of
+       one cycle, the timing rules let a bank take an ACT every three
+       cycles, but the block spaces them four apart.
+     - missed figure
+     - None yet. The timers count exactly. An entry learns that it is a
+       row hit from the ACT in the issue register, so its RDA comes two
+       cycles after the ACT, and the next ACT follows ``T_RTP`` + ``T_RP``
+       later. Three cycles would need a row compare inside the column pick.
+       This cause was found by reading the RTL and has not been confirmed
+       by a run.
+     - ``top_rh_back_to_back_trc3`` (failing), ``top_rh_back_to_back`` at
+       ``T_RC`` 4
+   * - P1
+     - Software applies the map at boot. The apply clears every tracker
+       valid bit, every sub-bank reads as HEAVY, and benign traffic gets
+       mitigation pairs for two windows.
+     - missed target
+     - A map apply clears the tracker only when it changes
+       ``MAP_CFG.ROW_BITS`` or ``MAP_CFG.TWO_RANKS``.
+     - ``lh_csr``, ``lh_csr_reduced`` and ``top_rh_map_apply``
+   * - P2
+     - An aged read owns its bank, and a same-bank refresh reaches its
+       bound. The closing bit masks the read's CAS while ownership forbids
+       the PRE, so the refresh passes its bound.
+     - hang, refresh violation
+     - Refresh at its bound and mitigation pre-empt ownership, which is a
+       token that survives the forced close. Not built, because ownership
+       (M4) is not built.
+     - none in this release
+   * - P3
+     - Four high-class partial writes hold all four merge lines, and an
+       older aged partial write that owns the bank needs a merge line that
+       frees only when the others open their rows.
+     - hang
+     - One merge line kept for the oldest partial write. Not built.
+     - none in this release
+   * - P4
+     - A forced write run of "ready" writes to one bank holds one write,
+       idles the bus waiting for the next row, or never ends as new writes
+       join it.
+     - missed target, starvation
+     - The run starts when the aged write is CAS-ready, covers a capped
+       snapshot and ends when none of it can issue. Not built.
+     - none in this release
+   * - P5
+     - A master sends W before AW while a map apply refuses AW and waits
+       for empty queues, so W data with no descriptor holds the apply.
+     - hang
+     - The slot and its descriptor are allocated when the AW is split, and
+       W fills only described lines (WREADY waits for AW). The earlier RTL
+       already held WREADY until AW.
+     - ``lh_axi_bursts``, ``lh_axi_wdb_stall``
