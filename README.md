@@ -32,9 +32,15 @@ reset.
   same-ID read order and B in AW order, and maps AxQOS to four classes. A read
   burst's table entry is freed when its last beat leaves R, in any order, so
   one read held long in a busy bank does not stop the port's other reads.
+  A read line waits only for room in the ROB bank of its own subchannel, and
+  every one of the 32 write data buffer lines can take W data while
+  insertion is held, because each line's descriptor waits beside its slot.
   DECERR above the configured capacity and SLVERR on uncorrectable data.
 - A programmable XOR-hashed address map, shadowed, checked for validity at
-  apply and applied only when the block is quiescent.
+  apply and applied only when the block is quiescent. `MAP_CFG.COL_LOW` puts
+  0 to 4 low column bits between the bank-group and bank bits (reset 3), so a
+  sequential stream takes eight lines from each row it opens. A map apply
+  that keeps the row width and rank count keeps the tracker's counts.
 - Per subchannel, a 64-entry read queue and a 32-entry write queue with
   FR-FCFS picking under an age cap, QoS classes, urgent writes, watermark write
   drain, bank-group-aware CAS order, rank switching and an adaptive page
@@ -252,7 +258,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.6% with metering off, 87.7% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same with 16-line sequential bursts on the benign port | 80% | 51.1% with metering off, 23.9% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
 | the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 73.5% with metering off, 74.8% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
-| benign ACT streams over two real 32 ms windows at the reset T 4,096 and L 2,048, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 72.1% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 1,218, 1,195 and 1,200; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 131,592 ACTs of one row per window, 1,793 triggers; sequential 16 MiB regions per port at 97.8%: 2,638 ACTs of one row per window, 561,107 triggers, 64 sub-banks HEAVY (not met) | `make test-lh_rh_benign` |
+| benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 98.80% and 98.79%, tracker 100%, ECC 100% in the two subchannels; 0 | `make test-top_pm_idle` |
@@ -263,9 +269,10 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | tracker pipeline model (1 entry, 2 sub-banks, 2 rows, T 3, L 1) | under 5 minutes | 683,620 states, no error, about 2.5 minutes | `make model` |
 
 The reduced build (one subchannel, one rank, 8 banks) runs the same tests
-except the tracker modes and the idle mode. It reaches 84.7% of its own peak
-for sequential reads (`make test-top_reduced_seq_bw`) and 27.8% for random
-traffic (`make test-top_reduced_rand_bw`).
+except the tracker modes and the idle mode. It reaches 96.8% of its own peak
+for sequential reads at 0.131 ACTs per column command
+(`make test-top_reduced_seq_bw`, 84.7% before `COL_LOW`) and 27.7% for
+random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 
 ### Verification
 
@@ -426,23 +433,26 @@ with its reason. This release misses these targets:
   the line's own subchannel, or a larger ROB, would help by reasoning and has
   not been built. Under metering the port does worse, because its own
   sampled ACTs to the attacked sub-bank are charged to it.
-- Benign traffic over full-length windows: at the reset T 4,096 and L 2,048,
-  chosen by the rule of the interface specification, the triad, uniform random
-  and Zipf hot-page generators stay LIGHT with no trigger in `lh_rh_benign`,
-  which now passes their lines through a model of the subchannel's queues,
-  page policy, bank timing and refresh. The model's ACTs agree with the
-  block's own under the same generators (most ACTs of one row in the span 150
-  against 152 for the triad), with 5% to 11% fewer ACTs per sub-bank. The
-  sequential generator of `seq_bw`, which reads 16 MiB per port, does not stay
-  LIGHT. Every line is a row miss, a row takes about 2,638 ACTs per window
-  against T - L = 2,048, and the 64 sub-banks that hold the four regions reach
-  L and enter HEAVY, also at T 8,191 and L 4,095. The Zipf stream over 512
-  hot lines spread over the whole memory triggers too (its hottest row is
-  opened 131,592 times in a window, because the page policy closes it between
-  its reads), although a last-level cache would hold its hot set. `top_rh_benign`, which
-  scales T and L to its short window and now keeps one column of each row of
-  the triad so that row counts shrink with T, passes with the other three
-  generators. The sequential regions are not run at the top level.
+- Benign traffic over full-length windows: at the reset T 4,096, L 2,048 and
+  `COL_LOW` 3 the triad, uniform random and Zipf hot-page generators stay
+  LIGHT with no trigger in `lh_rh_benign`, which passes their lines through a
+  model of the subchannel's queues, page policy, bank timing and refresh. The
+  sequential generator of `seq_bw`, which rereads 16 MiB per port, does not.
+  With `COL_LOW` 3 its rows take 1,600 ACTs per window instead of 2,638, but
+  the four regions lie in sub-bank 0 of every bank, each of those sub-banks
+  sees far more distinct rows than its 24 entries, and its spill count
+  reaches L (85,957 ACTs of one sub-bank per window). Even one ACT per
+  eight-line row visit would give such a sub-bank about 19,700 ACTs per
+  window, so no value of `COL_LOW` brings this stream under L. The model
+  makes 0.541 ACTs per line for it, against the 0.125 that eight lines per
+  row visit would give, so the model's page policy closes rows between the
+  stream's visits. Whether the block does the same is not measured, because
+  `top_seq_bw` reports its ACTs per column command only from this release
+  on. The Zipf stream over 512 hot lines triggers too (128,436 ACTs of its
+  hottest row per window, because the page policy closes that row between
+  its reads), although a last-level cache would hold its hot set.
+  `top_rh_benign`, which scales T and L to its short window, passes with the
+  other three generators.
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
   every subchannel and top-level test, but it is not proved. `make formal`
@@ -474,12 +484,6 @@ with its reason. This release misses these targets:
   core with no output, the first for 14 minutes until it was killed out of
   memory, the second for 35 minutes until it was stopped by hand. So the
   first half of the gate-level sign-off is not met.
-- The cover point `cp_wdb_full` (a port's 32-line write data buffer full)
-  cannot be reached. With write insertion held back, a port holds W off once
-  11 lines hold data, when its write VOQs and the lines on their way to them
-  have used up its map credit, so 21 lines of the buffer are never used
-  (`make test-lh_axi_wdb_stall`, a known issue). Every line written in that
-  test reads back correctly.
 - A write-based attack on one bank takes the benign random-read port to
   73.5% of its unattacked bandwidth (74.8% under metering) against 80%
   (`top_rh_benign_bw_write`). The attacking port completes only 1,374 writes
@@ -492,10 +496,6 @@ with its reason. This release misses these targets:
   pick to the row field of `cmd0`) since the insertion and row picker
   changes for the starvation bound; it had +117.9 ps before them. The path
   starts at a unit input, which `syn/unit.sdc` gives 30% of the cycle.
-- `top_reduced_seq_bw`: 84.7% of the reduced build's own peak, below the 90%
-  that the test applies (the requirements set no reduced-build target, and the
-  full build passes).
-
 Other weaknesses:
 
 - The mitigation bound is proved with the real row picker and bank timers
@@ -511,16 +511,13 @@ Other weaknesses:
   scoreboard of the tracker modes still checks the earlier, tighter terms and
   passes.
 - At `T_RC` 3 the block spaces ACTs to one bank four cycles apart or more,
-  although the timing rules allow three; `top_rh_back_to_back` now runs
-  `T_RC` 4, where it sees pairs exactly `T_RC` apart with other sub-banks in
-  between.
-- With the fixed address map, whose lowest line bits select subchannel, bank
-  group and bank, a sequential stream opens a new row for almost every line,
-  so a port that rereads a 16 MiB region at full speed gives each of its rows
-  about 2,638 ACTs per 32 ms window (`lh_rh_benign`). That is above T - L at
-  any T the count field allows, so such streams enter HEAVY. A map option
-  that puts a few column bits below the bank bits would turn these ACTs into
-  row hits, and has not been built.
+  although the timing rules allow three (`top_rh_back_to_back_trc3`, a known
+  issue; `top_rh_back_to_back` runs `T_RC` 4 and sees pairs exactly `T_RC`
+  apart). The bank timers count exactly. By a reading of the RTL, not yet
+  confirmed by a run, an entry learns that it is a row hit from the ACT in
+  the issue register, so its RDA comes two cycles after the ACT and the next
+  ACT follows `T_RTP` + `T_RP` later. Three cycles would need a row compare
+  inside the column pick.
 - The per-bank limit of four reads per port applies to reads only, and the
   Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
