@@ -466,6 +466,13 @@ with its reason. This release misses these targets:
   ACT and that mode's hits fill the run while an aged miss of its own waits at
   the bank. The two misses could then take the bank in turn. This pattern was
   found by reasoning, and no search for it has been run.
+- The scheduler changes that the design review lists as not built (rows M4
+  to M6 and P2 to P4 of the design review document) are not in this
+  release: ownership of a bank by its oldest aged miss, forced write runs
+  over a capped snapshot of the ready writes, a merge line kept for the
+  oldest partial write, and a starvation bound restated per command cost.
+  The bound stated now is 8,151,653 cycles (about 25 ms) at the reset
+  configuration, which is no latency guarantee that an integrator can use.
 - Mutants: five of the 46 rows are equivalent mutants. m016 and m030 take the
   two waivers that the requirements allow, and m026, m034 and m041 are
   retired as equivalent, each replaced by a row drawn on its unit, which the
