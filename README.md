@@ -256,7 +256,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 71.0% | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.6% with metering off, 87.7% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
-| the same with 16-line sequential bursts on the benign port | 80% | 51.1% with metering off, 23.9% under the same budget (not met) | `make test-top_rh_benign_bw_seq` |
+| the same with 16-line sequential bursts on the benign port | 80% | 86.3% with metering off, 79.5% under the same budget (not met; 51.1% and 23.9% before read lines waited only for their own subchannel's ROB bank) | `make test-top_rh_benign_bw_seq` |
 | the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 73.5% with metering off, 74.8% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
@@ -422,17 +422,14 @@ lh_csr has no figures.
 Each failing test and each missed figure is listed in `dv/known_issues.txt`
 with its reason. This release misses these targets:
 
-- The benign port with 16-line sequential bursts keeps 51.1% of its
-  unattacked bandwidth (23.9% under metering) against 80%. The read table now
-  frees entries as bursts complete, which took the random-read benign port
-  from 70.3% to 90.6% (55.6% to 87.7% metered), but the sequential port's
-  table is still full in 90.5% of the attacked cycles, and its splitter waits
-  for reorder-buffer room in 45.6% of them. The room it waits for is the
-  least over both subchannels' ROB banks, so lines held in the attacked
-  subchannel stall the split for both. A split that waits only for room in
-  the line's own subchannel, or a larger ROB, would help by reasoning and has
-  not been built. Under metering the port does worse, because its own
-  sampled ACTs to the attacked sub-bank are charged to it.
+- The benign port with 16-line sequential bursts keeps 86.3% of its
+  unattacked bandwidth with metering off, which meets 80%, but 79.5% under
+  `METER_IVL` 4,096 and `METER_BUDGET` 16, which misses it
+  (`top_rh_benign_bw_seq`). Its read lines now wait only for room in the ROB
+  bank of their own subchannel (51.1% and 23.9% before). Under metering the
+  port does worse, because its own sampled ACTs to the attacked sub-bank are
+  charged to it. How many mitigation ACTs are charged to each port in this
+  run has not been counted.
 - Benign traffic over full-length windows: at the reset T 4,096, L 2,048 and
   `COL_LOW` 3 the triad, uniform random and Zipf hot-page generators stay
   LIGHT with no trigger in `lh_rh_benign`, which passes their lines through a
