@@ -261,6 +261,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
+| the block's own ACTs under the sequential 16 MiB regions of `seq_bw` on four ports for 640,000 cycles at the reset T_REFI and `COL_LOW` 3, replayed the same way | no trigger, no HEAVY | none; 296,768 ACTs, most ACTs of one row in a window 1,520, of one sub-bank 40,024; highest S 1,586 | `make test-top_rh_benign_acts_seqbw` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 98.80% and 98.79%, tracker 100%, ECC 100% in the two subchannels; 0 | `make test-top_pm_idle` |
 | the same at the reset idle times and power timers (PM_PD_IDLE 256, PM_SR_IDLE 16,384) with power-down and self-refresh enabled, from the `PM_OFF_` counters | 95% each | full build: scheduler 97.8%, queue, tracker and ECC 100%; reduced build: the same | `make test-top_pm_idle_regs`, `make test-top_reduced_pm_idle_regs` |
 | patrol scrub pass at ROW_BITS 12, reduced build, interval 4 | every line once, at least N times the interval | 4,194,304 lines in 16,777,280 cycles, one pass event | `make test-lh_scrub` |
@@ -435,21 +436,21 @@ with its reason. This release misses these targets:
   LIGHT with no trigger in `lh_rh_benign`, which passes their lines through a
   model of the subchannel's queues, page policy, bank timing and refresh. The
   sequential generator of `seq_bw`, which rereads 16 MiB per port, does not.
-  With `COL_LOW` 3 its rows take 1,600 ACTs per window instead of 2,638, but
-  the four regions lie in sub-bank 0 of every bank, each of those sub-banks
-  sees far more distinct rows than its 24 entries, and its spill count
-  reaches L (85,957 ACTs of one sub-bank per window). Even one ACT per
-  eight-line row visit would give such a sub-bank about 19,700 ACTs per
-  window, so no value of `COL_LOW` brings this stream under L. The model
-  makes 0.541 ACTs per line for it, against the 0.125 that eight lines per
-  row visit would give, so the model's page policy closes rows between the
-  stream's visits. Whether the block does the same is not measured, because
-  `top_seq_bw` reports its ACTs per column command only from this release
-  on. The Zipf stream over 512 hot lines triggers too (128,436 ACTs of its
-  hottest row per window, because the page policy closes that row between
-  its reads), although a last-level cache would hold its hot set.
-  `top_rh_benign`, which scales T and L to its short window, passes with the
-  other three generators.
+  With `COL_LOW` 3 its hottest row takes 1,600 ACTs per window instead of
+  2,638, but the four regions share sub-bank 0 of every bank, and in the
+  model each of those sub-banks takes 85,957 ACTs per window over far more
+  rows than its 24 entries, so its spill count reaches L. The model makes
+  0.541 ACTs per line for this stream, against 0.125 at eight lines per row
+  visit, so its page policy closes rows between the stream's visits more
+  often than the block does. The block passes the same target at the top
+  level (`top_rh_benign_acts_seqbw`: 40,024 ACTs of one sub-bank per window,
+  highest S 1,586 against L 2,048), so the miss is the model's, and its queue
+  model has not been brought closer to the block. The Zipf stream over 512
+  hot lines triggers in the model too (128,436 ACTs of its hottest row per
+  window, because the page policy closes that row between its reads),
+  although a last-level cache would hold its hot set. `top_rh_benign`, which
+  scales T and L to its short window, passes with the other three
+  generators.
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
   every subchannel and top-level test, but it is not proved. `make formal`
