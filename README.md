@@ -252,12 +252,12 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| sequential reads, four ports, full build | 90% of 40.96 GB/s | 98.6% | `make test-top_seq_bw` |
-| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 71.0% | `make test-top_rand_bw` |
+| sequential reads, four ports, full build | 90% of 40.96 GB/s | 96.4% at 0.276 ACTs per column command (`COL_LOW` 3) | `make test-top_seq_bw` |
+| random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 71.9% at 1.094 ACTs per column command | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
-| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.6% with metering off, 87.7% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
+| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.4% with metering off, 86.1% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same with 16-line sequential bursts on the benign port | 80% | 86.3% with metering off, 79.5% under the same budget (not met; 51.1% and 23.9% before read lines waited only for their own subchannel's ROB bank) | `make test-top_rh_benign_bw_seq` |
-| the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 73.5% with metering off, 74.8% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
+| the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 71.4% with metering off, 73.3% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -490,12 +490,14 @@ with its reason. This release misses these targets:
   memory, the second for 35 minutes until it was stopped by hand. So the
   first half of the gate-level sign-off is not met.
 - A write-based attack on one bank takes the benign random-read port to
-  73.5% of its unattacked bandwidth (74.8% under metering) against 80%
-  (`top_rh_benign_bw_write`). The attacking port completes only 1,374 writes
-  in the run, so it raises no mitigation and its sub-bank never reaches
-  HEAVY. The loss comes with the write traffic itself: the benign lines wait
-  87.7 cycles on average against 64.3 alone, most of the difference between
-  their return and the R handshake (44.2 against 20.3 cycles).
+  71.4% of its unattacked bandwidth (73.3% under metering) against 80%
+  (`top_rh_benign_bw_write`, 73.5% and 74.8% before `COL_LOW`). The attacking
+  port raises no mitigation and its sub-bank never reaches HEAVY, which the
+  test also counts as an error. The loss comes with the write traffic
+  itself. An aged write still forces write mode for one command at a time,
+  so a port that writes one bank row after row pays a bus turn per write.
+  The forced write run of the design review (row M5) is not in this
+  release.
 - `lh_sched` misses 320 MHz in `make synth-unit UNIT=lh_sched` by 21.0 ps
   (9 endpoints, from the `ref_urgent` input through the read queue's ACT
   pick to the row field of `cmd0`) since the insertion and row picker
