@@ -166,14 +166,15 @@
       wait_idle(10000);
       foreach (agents[p]) agents[p].allow_slverr = 1'b1;
       for (int round = 0; round < 3; round++) begin
+        // faults are armed a few reads into the round's own stream, so that they fall inside it
+        // whatever order and speed the map gives the reads
+        dram0.phy_fault_at_read(round, dram0.reads_issued() + 6);
+`ifndef LH_REDUCED
+        dram1.phy_fault_at_read((round + 1) % 3, dram1.reads_issued() + 7);
+`endif
         for (int i = 0; i < 64; i++) queue(i % 4, make_burst(1'b0, i % 3, longint'(i) * 64, 1, 6, 1, 0));
         // a partial write whose merge read is in the stream
         queue(1, make_burst(1'b1, 7, longint'(8 + round) * 64 + 4, 1, 2, 1, 0));
-        repeat (40) @(negedge clk);
-        dram0.phy_fault_at_read(round, dram0.reads_issued() + 2);
-`ifndef LH_REDUCED
-        dram1.phy_fault_at_read((round + 1) % 3, dram1.reads_issued() + 3);
-`endif
         wait_idle(20000);
       end
       foreach (agents[p]) agents[p].allow_slverr = 1'b0;

@@ -525,6 +525,13 @@ Other weaknesses:
   the issue register, so its RDA comes two cycles after the ACT and the next
   ACT follows `T_RTP` + `T_RP` later. Three cycles would need a row compare
   inside the column pick.
+- A sequential stream at `COL_LOW` 3 costs 0.276 ACTs per column command
+  in `top_seq_bw`, where eight lines per row visit would give 0.125. The
+  likely cause, found by reading the row picker and not measured, is the
+  conflict close: a bank is closed as soon as no queued entry hits its open
+  row while a miss waits, and the four ports of `seq_bw` stream regions that
+  differ only in the row, so the next line of a stream often arrives after
+  another port's miss has closed the row.
 - The per-bank limit of four reads per port applies to reads only, and the
   Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
