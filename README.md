@@ -477,18 +477,19 @@ with its reason. This release misses these targets:
   requirements do not provide for. m050 and m051 were drawn on the units of
   the two waived rows. See the mutation document.
 - Layout covers lh_map, lh_ref and lh_phy only, so the sign-off by layout is
-  not met: lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have not been
-  laid out with the present constraints (the one lh_csr run under the
-  earlier ones was stopped in detailed routing), and lh_axi, lh_mit and
-  lh_sched are past its size. A second lh_csr run was stopped in detailed
-  routing (80% done with 1,994 violations after 23 minutes at 5.5 GB) to
-  free memory on the shared machine. No top-level test has passed on a
-  netlist. `make gate-top` runs mode `random` of the top-level testbench on
-  the reduced netlist and passes on the RTL (`make gate-top-rtl`), but
-  neither of its two netlist builds finished. Both stayed at 5.0 GB on one
-  core with no output, the first for 14 minutes until it was killed out of
-  memory, the second for 35 minutes until it was stopped by hand. So the
-  first half of the gate-level sign-off is not met.
+  not met. lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
+  layout with the present constraints. Two lh_csr runs were stopped in
+  detailed routing to free memory on the shared machine (80% done with 1,994
+  violations, and 30% done with 597 violations when the kernel killed it
+  out of memory). lh_axi, lh_mit and lh_sched are past the flow's size, and
+  `make pnr` now builds them at the reduced sizes of `syn/sizes.mk`, but
+  lh_axi stays past 40,000 cells there and the reduced lh_sched has not been
+  synthesized, so none of the three has been laid out. No top-level test has
+  passed on a netlist. `make gate-top` runs mode `random` of the top-level
+  testbench on the reduced netlist and passes on the RTL (`make
+  gate-top-rtl`), but neither of its two flat netlist builds finished, and
+  the build that keeps the netlist's hierarchy as separate Verilator blocks
+  has not been run. So the first half of the gate-level sign-off is not met.
 - A write-based attack on one bank takes the benign random-read port to
   71.4% of its unattacked bandwidth (73.3% under metering) against 80%
   (`top_rh_benign_bw_write`, 73.5% and 74.8% before `COL_LOW`). The attacking
