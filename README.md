@@ -279,16 +279,24 @@ random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| tests | every test passes or is listed | 163 pass, 0 fail, 5 listed in `dv/known_issues.txt` fail (168 tests) | `make test` |
-| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.3% (2,793 of 2,812 points) | `make coverage` |
-| branch coverage, the same | 90% | 98.5% (1,169 of 1,187) | `make coverage` |
-| cover points of the test plan | every one hit | 93 of 94, `cp_wdb_full` cannot be reached (see the known issues) | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 217 s in CI | `make formal` |
+| tests | every test passes or is listed | 168 pass, 0 fail, 4 listed in `dv/known_issues.txt` fail (172 tests), with the `top_phy_err` fix below | `make test` |
+| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.3% (2,865 of 2,884 points) | `make coverage` |
+| branch coverage, the same | 90% | 98.5% (1,213 of 1,231) | `make coverage` |
+| cover points of the test plan | every one hit | 94 of 94 | `make coverage` |
+| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 634 s in CI on a loaded machine | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
-| mutant rows in CI | every row killed | 41 of 41 live rows killed, with every unit's rows in CI, 731 s in CI beside the top-level runs; m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
-| `.ci/run` on a clean checkout with an empty HOME, 8 cores | about 30 minutes | 1,801 s (30.0 minutes), passed: lint 192 s and elab 117 s from the start, `make test` 1,497 s, mutants 731 s from 1,070 s, coverage 1 s and formal 217 s after the tests | `.ci/run` |
+| mutant rows in CI | every row killed | 41 of 41 live rows killed, with every unit's rows in CI, 2,328 s in the run below, beside the top-level runs; m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
+| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | 5,129 s (85.5 minutes) pinned to 6 of the 8 cores while the other two ran other tests: lint 301 s and elab 180 s from the start, `make test` 3,035 s, mutants 2,328 s from 2,801 s, coverage 3 s and formal 634 s after the tests; it failed on `top_phy_err` alone (see below). The time on 2 cores is not known | `.ci/run` |
+
+The run in the table was made on the RTL of this release with the earlier
+form of `top_phy_err`, which armed its PHY faults 40 cycles after a round's
+reads were queued. With `COL_LOW` 3 the reads of subchannel 1 had all issued
+by then, so a fault fired in the final read pass, which expects OKAY. The
+test now arms its faults before it queues the round's reads. It passes in
+both builds (`make test-top_phy_err`, `make test-top_reduced_phy_err`) and
+at `COL_LOW` 0, and `.ci/run` has not been run again since.
 
 Coverage counts Verilator's line points of every module in `rtl/lh_top.f`, and
 as branches the `?:` and if/else arms together with every arm of an if-else-if
