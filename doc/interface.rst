@@ -236,10 +236,12 @@ PHY read errors
 A read burst that arrives in a cycle where none is expected, or that does not
 arrive in the cycle where one is expected, is a PHY read error. On a PHY read
 error the subchannel completes every read that is in flight (issued and not yet
-returned) as uncorrectable, discards every return until RL cycles have passed
-with no read issued, and then resumes. It raises ``IRQ_STATUS.PHY_ERRS`` and
-increments ``PHY_ERRS``. No read waits for data forever, and a late burst is
-never taken as the data of a later read.
+returned), and the read whose burst arrived in the cycle before the error, as
+uncorrectable. Let L be the later of the error's cycle and the cycle of the last
+read issued. Every return up to and including cycle L + RL + 1 is discarded,
+and returns are taken again from cycle L + RL + 2. The subchannel raises
+``IRQ_STATUS.PHY_ERRS`` and increments ``PHY_ERRS``. No read waits for data
+forever, and a late burst is never taken as the data of a later read.
 
 Reset
 -----
@@ -706,7 +708,10 @@ offset   name          fields                                              reset
 =======  ============  ==================================================  ===========
 
 PAGE.POLICY is 0 for adaptive, 1 for open page and 2 for closed page (every CAS
-with auto-precharge). Value 3 behaves as 0.
+with auto-precharge, except the merge read of a partial write). That merge read
+is a plain RD, so that its WRA finds the row open, and a partial write dropped
+after an uncorrectable merge read leaves its row open until the next PRE.
+Value 3 behaves as 0.
 
 Tracker, mitigation and metering (shadowed, group TRACKER)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1014,7 +1019,7 @@ contains one boundary, and an aggressor therefore triggers by its 2T-th ACT
 since the victim's last refresh. Its victims are then refreshed before its
 bank takes another demand ACT. The slack of eight ACTs per aggressor covers
 demand ACTs still being counted when the trigger is raised (possible only when
-``T_RC`` is below 4) and mitigation ACTs that entries ahead in the queue make
+``T_RC`` is below 5) and mitigation ACTs that entries ahead in the queue make
 to the aggressor itself.
 
 Escape bound. In a HEAVY or OVERLAP sub-bank, each demand ACT is sampled with
