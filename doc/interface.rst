@@ -46,7 +46,10 @@ port                dir    width  description
 ==================  =====  =====  ==========================================
 
 ``temp_rate`` passes through a two-flop synchronizer. Value 0 keeps the
-programmed refresh intervals, 1 halves them and 2 or 3 divides them by four. A
+programmed refresh intervals, 1 halves them and 2 or 3 divides them by four.
+Values 2 and 3 may be driven only while ``T_REFI`` / 4 (``T_REFI2`` / 4 in
+fine-granularity mode) exceeds ``T_RFC1``, and with same-bank refresh is at
+least 4 ``T_RFCSB``. The reset values do not meet this with same-bank refresh. A
 change takes effect from the next refresh interval.
 
 AXI4 slave ports
@@ -588,7 +591,9 @@ bit  name                meaning
 4    MAP_REFUSED         the last map apply was refused (invalid map)
 5    TIMING_REFUSED      the last timing apply was refused
 6    QUIESCENT           no transaction is outstanding in any port or queue,
-                         and every accepted write has reached the DRAM
+                         and every accepted write has reached the DRAM. A
+                         burst whose response waits for RREADY or BREADY is
+                         not outstanding.
 7    READY               the ports accept requests
 ===  ==================  ===================================================
 
@@ -650,8 +655,9 @@ Timing (shadowed, group TIMING)
 
 Every timing value is a count of controller cycles. A constraint of value N
 between a first command in cycle a and a second command in cycle b is met when
-b - a is at least N. The reset values are the test configuration of
-`Test configuration`_.
+b - a is at least N. A constraint between two commands on either side of a
+timing apply uses the value in force at the first command. The reset values
+are the test configuration of `Test configuration`_.
 
 ======  ========  =====  ================================================  =====
 offset  name      width  constraint                                        reset
@@ -759,8 +765,11 @@ offset   name              access  fields
 0x184    RH_MIT_SAMPLE     CNT     mitigations raised by a sample
 0x188    RH_MIT_ACTS       CNT     mitigation ACTs issued
 0x18C    RH_TO_HEAVY       CNT     sub-banks entering HEAVY by spill
-0x190    RH_HEAVY_WINDOWS  CNT     HEAVY windows ended (HEAVY word first touched
-                                   after a boundary)
+0x190    RH_HEAVY_WINDOWS  CNT     HEAVY windows ended, one at the first ACT to
+                                   a HEAVY sub-bank (stored or fresh) after one
+                                   or more boundaries, however many passed. A
+                                   window that ended before a fresh HEAVY event
+                                   and was not yet counted is not counted.
 0x194    RH_TO_LIGHT       CNT     sub-banks returning to LIGHT from HEAVY or
                                    OVERLAP
 0x198    RH_ACT_STALLS     CNT     cycles in which a bank with queued demand work
@@ -886,7 +895,8 @@ a hit can trigger.
 
 When S reaches L in LIGHT or OVERLAP mode, the sub-bank enters HEAVY mode and
 S is held at L. A sub-bank whose S is above L when it is touched (after L was
-lowered by an apply) also enters HEAVY with S set to L.
+lowered by an apply) also enters HEAVY with S set to L. An S equal to a
+lowered L changes nothing until the next spill.
 
 Sampling
 ~~~~~~~~
@@ -1204,9 +1214,10 @@ charge counter that clears at the start of every metering interval of
 ``METER_IVL`` cycles. While ``METER_BUDGET`` is not zero, a port whose charge
 exceeds the budget is throttled until the interval ends: it admits at most one
 line request per ``THROTTLE.INTERVAL`` cycles, as a port forced by
-``THROTTLE.FORCE``. Each entry into the throttled state increments
-``RH_THROTTLES`` and sets ``IRQ_STATUS.THROTTLE``. Throttling never changes
-what the tracker counts or mitigates.
+``THROTTLE.FORCE``. A throttle in force lasts to the end of its interval, also
+when an apply sets ``METER_BUDGET`` to 0. Each entry into the throttled state
+increments ``RH_THROTTLES`` and sets ``IRQ_STATUS.THROTTLE``. Throttling never
+changes what the tracker counts or mitigates.
 
 Intervals are counted from reset. An ACT is charged in the cycle in which it
 is on ``m_phyS_cmd0``, and a port whose charge exceeds the budget in cycle n
@@ -1221,7 +1232,10 @@ passed the throttle point before cycle n + 1 are not held back and still
 reach the subchannel queues. The port keeps accepting bursts on AR and AW
 while it has room (64 reads and 32 writes), so the lines of bursts accepted in
 a span can exceed ceil(D / I) by the lines that the port holds ahead of its
-throttle point at the end of the span. A new
+throttle point at the end of the span. A read burst leaves the port's table
+when its last beat enters the R output buffer of three bursts, and a write
+burst when its B is loaded. With RREADY or BREADY held low a port therefore
+accepts up to 67 read and 33 write bursts that have no response yet. A new
 ``METER_IVL`` ends the current interval once its cycle count reaches the new
 value. ``RH_STATUS.THROTTLED`` shows the metered state only, not
 ``THROTTLE.FORCE``.
