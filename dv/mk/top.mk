@@ -26,9 +26,12 @@ $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_i
 # benign generators at the reset tracker configuration, their ACTs replayed in the tracker model
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_benign.sv dv/cmodel/lh_rh_replay.h
 
+# R and W beats per cycle of one port, both builds
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rate.sv
+
 # ordering case c (scrub write-back against a port write) is the chipkill mode ecc_scrub_race
 TOP_MODES := random decerr ue reset phy_err scrub seq_bw rand_bw refresh qos_starve same_id_line \
-	partial_urgent single_writer merge_chain merge_ue
+	partial_urgent single_writer merge_chain merge_ue one_port_rate
 
 $(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 

@@ -778,12 +778,14 @@ module tb_lh_top;
 
 
 `include "tb_lh_top_traffic.sv"
+`include "tb_lh_top_rate.sv"
 
   // every mode runs as a method of its family's class, so that each is compiled on its own
   initial begin
     int refi;
     int refi2;
     traffic_modes traffic;
+    rate_modes rate;
     ecc_modes ecc;
     pm_modes pm;
     benign_modes benign;
@@ -818,6 +820,7 @@ module tb_lh_top;
       agents[p].reset_port();
     end
     traffic = new();
+    rate = new();
     ecc = new();
     pm = new();
     benign = new();
@@ -853,6 +856,7 @@ module tb_lh_top;
       traffic.run_single_writer(20000, 100.0 * 16 * SUBCH * 64 / ((256 + 200) * (REDUCED ? 64 : 128)));
       "merge_chain": traffic.run_merge_chain(500);
       "merge_ue": traffic.run_merge_ue(3000);
+      "one_port_rate": rate.run_one_port_rate(8 * T_REFI_RESET);
 `ifndef LH_GATE
       "rh_single": rh.run_rh_single();
       "rh_double": rh.run_rh_double();
