@@ -254,7 +254,8 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 |---|---|---|---|
 | sequential reads, four ports, full build | 90% of 40.96 GB/s | 96.4% at 0.276 ACTs per column command (`COL_LOW` 3) | `make test-top_seq_bw` |
 | random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 71.9% at 1.094 ACTs per column command | `make test-top_rand_bw` |
-| R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
+| R beats, W beats and line requests per cycle of one port unit (`lh_axi` on its own), together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
+| R beats and W beats per cycle of one port at the top level, kept busy with 1 KiB reads and then 1 KiB writes, 9,984 cycles each | none | full build: 1.000 R and 1.000 W beats; reduced build (one subchannel): 0.821 R and, at the reset `PORT_CAP.WR` of 16, 0.839 W beats | `make test-top_one_port_rate`, `make test-top_reduced_one_port_rate` |
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.4% with metering off, 86.1% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same with 16-line sequential bursts on the benign port | 80% | 86.3% with metering off, 79.5% under the same budget (not met; 51.1% and 23.9% before read lines waited only for their own subchannel's ROB bank) | `make test-top_rh_benign_bw_seq` |
 | the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 71.4% with metering off, 73.3% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
