@@ -640,15 +640,15 @@ by that apply.
 Address map (shadowed, group MAP)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=======  ========  ==========================================  ================
+=======  ========  ==========================================  ====================
 offset   name      fields                                      reset
-=======  ========  ==========================================  ================
-0x040    MAP_CFG   4:0 ROW_BITS, 8 TWO_RANKS, 14:12 COL_LOW   16, 1 (reduced 0), 3
+=======  ========  ==========================================  ====================
+0x040    MAP_CFG   4:0 ROW_BITS, 8 TWO_RANKS, 14:12 COL_LOW    16, 1 (reduced 0), 3
 0x044    MAP_XOR0  15:0 SUB mask, 31:16 RANK mask              0
 0x048    MAP_XOR1  15:0 BG0 mask, 31:16 BG1 mask               0
 0x04C    MAP_XOR2  15:0 BG2 mask, 31:16 BANK0 mask             0
 0x050    MAP_XOR3  15:0 BANK1 mask                             0
-=======  ========  ==========================================  ================
+=======  ========  ==========================================  ====================
 
 Timing (shadowed, group TIMING)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
