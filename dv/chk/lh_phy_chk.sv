@@ -29,24 +29,26 @@ module lh_phy_chk (
   logic                rd_now;
   logic [ HISTORY-1:0] wr_history;
   logic [ HISTORY-1:0] rd_history;
+  logic [         5:0] wl_history   [HISTORY];
+  logic [         5:0] rl_history   [HISTORY];
   logic [`LH_RT_W-1:0] tag_history  [HISTORY];
   logic                reset_done;
-  logic [ HISTORY-1:0] rl_window;
+  int                  wr_due_count;
+  int                  rd_due_count;
+  logic                wr_due;
+  logic                rd_done_due;
+  logic [`LH_RT_W-1:0] rd_done_tag;
   logic                burst_due;
-  logic [        11:0] lat_previous;
+  logic                rd_window_open;
 
   assign cmd0_op = cmd0[`LH_C_OP+:4];
   assign cmd1_op = cmd1[`LH_C_OP+:4];
   assign wr_now = cmd1_op == `LH_OP_WR || cmd1_op == `LH_OP_WRA;
   assign rd_now = cmd1_op == `LH_OP_RD || cmd1_op == `LH_OP_RDA;
 
-  assign burst_due = rd_history[cfg_lat_rl-1];
-  assign rl_window = (HISTORY'(1) << (cfg_lat_rl + 1)) - 1;
-
-  // history bit i is the command issued i + 1 cycles ago, forgotten when a latency changes
+  // history bit i is the command issued i + 1 cycles ago, kept with the latencies in force then
   always_ff @(posedge clk) begin
-    lat_previous <= {cfg_lat_rl, cfg_lat_wl};
-    if (!rst_n || {cfg_lat_rl, cfg_lat_wl} != lat_previous) begin
+    if (!rst_n) begin
       wr_history <= '0;
       rd_history <= '0;
       reset_done <= 1'b0;
@@ -55,8 +57,35 @@ module lh_phy_chk (
       rd_history <= {rd_history[HISTORY-2:0], rd_now};
       reset_done <= 1'b1;
     end
+    wl_history[0]  <= cfg_lat_wl;
+    rl_history[0]  <= cfg_lat_rl;
     tag_history[0] <= rd_tag;
-    for (int i = 1; i < HISTORY; i++) tag_history[i] <= tag_history[i-1];
+    for (int i = 1; i < HISTORY; i++) begin
+      wl_history[i]  <= wl_history[i-1];
+      rl_history[i]  <= rl_history[i-1];
+      tag_history[i] <= tag_history[i-1];
+    end
+  end
+
+  // commands due now under their own latency
+  always_comb begin
+    wr_due_count = 0;
+    rd_due_count = 0;
+    rd_done_due = 1'b0;
+    rd_done_tag = '0;
+    burst_due = 1'b0;
+    rd_window_open = 1'b0;
+    for (int i = 0; i < HISTORY; i++) begin
+      if (wr_history[i] && int'(wl_history[i]) == i + 1) wr_due_count++;
+      if (rd_history[i] && int'(rl_history[i]) == i) begin
+        rd_due_count++;
+        rd_done_due = 1'b1;
+        rd_done_tag = tag_history[i];
+      end
+      if (rd_history[i] && int'(rl_history[i]) == i + 1) burst_due = 1'b1;
+      if (rd_history[i] && i <= int'(rl_history[i])) rd_window_open = 1'b1;
+    end
+    wr_due = wr_due_count != 0;
   end
 
   // configuration and slots
@@ -70,19 +99,21 @@ module lh_phy_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    !m_phy_init_done |-> cmd0_op == `LH_OP_NOP && cmd1_op == `LH_OP_NOP);
 
-  // write data: encoder at n+3, phy port at n+WL
+  // write data: encoder at n+3, phy port at n+WL with the WL of cycle n
   a_enc_timing :
   assert property (@(posedge clk) disable iff (!rst_n) enc_valid == wr_history[2]);
   a_wdata_timing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_phy_wdata_valid == wr_history[cfg_lat_wl-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) m_phy_wdata_valid == wr_due);
+  a_wdata_one_due :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_due_count <= 1);
 
-  // every read completes once, in the cycle after its burst is due, with its tag
+  // every read completes once, in the cycle after its burst is due under the RL of its RD
   a_rd_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == rd_history[cfg_lat_rl]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == rd_done_due);
+  a_rd_one_due :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_due_count <= 1);
   a_rd_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rd_valid |-> rd_tag_out == tag_history[cfg_lat_rl]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_tag_out == rd_done_tag);
   a_rd_data_present :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
                    rd_valid && !rd_phy_err |-> $past(
@@ -115,7 +146,7 @@ module lh_phy_chk (
   a_unblock :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       rd_block
-  ) |-> (rd_history & rl_window) == '0);
+  ) |-> !rd_window_open);
 
   a_init_done :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_done) init_done == $past(

@@ -41,3 +41,7 @@ $(eval $(call subch_mode,subch_mit_faw11,+mode=mit_faw_banks +banks=11 +seed=49)
 $(eval $(call subch_mode,subch_mit_faw16,+mode=mit_faw_banks +banks=16 +seed=50))
 $(eval $(call subch_mode,subch_age_order,+mode=age_order +seed=51))
 $(eval $(call subch_mode,subch_closed_writes,+mode=closed_writes +seed=52))
+$(eval $(call subch_mode,subch_wl_apply,+mode=wl_apply +seed=53))
+$(eval $(call subch_mode,subch_rl_apply,+mode=rl_apply +seed=54))
+$(eval $(call subch_mode,subch_rl_inflight,+mode=rl_inflight +seed=55))
+$(BUILD)/subch_random/Vtb_lh_subch: dv/tb/tb_lh_subch_lat.sv

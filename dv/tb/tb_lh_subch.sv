@@ -1671,6 +1671,8 @@ module tb_lh_subch;
     end
   endtask
 
+`include "dv/tb/tb_lh_subch_lat.sv"
+
   // configuration of the test configuration's register reset values
   task automatic config_defaults();
     cfg_t_rcd = 8'd5;
@@ -1851,6 +1853,9 @@ module tb_lh_subch;
       "ref_busy_rank": mode_ref_busy_rank();
       "age_order": mode_age_order();
       "closed_writes": mode_closed_writes();
+      "wl_apply": mode_wl_apply();
+      "rl_apply": mode_rl_apply();
+      "rl_inflight": mode_rl_inflight();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
