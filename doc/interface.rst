@@ -158,7 +158,8 @@ code   name    slot  meaning
 Write data for a WR or WRA issued in cycle n is presented on ``m_phyS_wdata``
 with ``m_phyS_wdata_valid`` in cycle n + WL, where WL is ``LAT.WL``. Read data
 for an RD or RDA issued in cycle n is expected on ``m_phyS_rdata`` with
-``m_phyS_rdata_valid`` in cycle n + RL, where RL is ``LAT.RL``. WL must be 4
+``m_phyS_rdata_valid`` in cycle n + RL, where RL is ``LAT.RL``. WL and RL are the
+values active in cycle n. WL must be 4
 to 16 and RL at least 2. At most one read burst can be expected per cycle,
 because at most one column command issues per cycle.
 

@@ -34,8 +34,8 @@ module lh_phy (
   localparam [LAT_W-1:0] MIN_WL = 6'd4;
   localparam [LAT_W-1:0] MAX_WL = 6'd16;
   localparam PEND = MAX_WL - MIN_WL;
-  // a delay slot is read PEND cycles after its write at most, so one more slot than
-  // PEND keeps a write and the read of the same cycle on different words
+  // a burst is written 1 to PEND - 1 slots ahead of the slot read in the same cycle, so the
+  // two never share a word
   localparam DLY_W = 4;
   localparam DLY_SLOTS = 1 << DLY_W;
 
@@ -43,19 +43,20 @@ module lh_phy (
   reg  [         DLY_W-1:0] time_reg;
   reg  [          PEND-1:0] wr_pending_reg;
   reg  [          PEND-1:0] wr_pending_next;
-  wire [     DLY_SLOTS-1:0] wr_pending_pad;
+  wire [          PEND-1:0] wr_insert;
   wire                      wr_delay_unused;
   reg                       wdata_valid_reg;
   reg                       wdata_valid_next;
   reg  [   `LH_BURST_W-1:0] wdata_reg;
   reg  [   `LH_BURST_W-1:0] wdata_next;
   reg  [   `LH_BURST_W-1:0] hold_burst_reg;
+  reg                       hold_valid_reg;
   wire                      wr_busy;
   wire [         LAT_W-1:0] wr_delay;
   wire [         DLY_W-1:0] wr_delay_short;
   wire                      wl_minimum;
   wire                      wl_five;
-  wire [         DLY_W-1:0] delay_rd_addr;
+  wire [         DLY_W-1:0] delay_wr_addr;
   wire                      delay_rd_en;
   wire [   `LH_BURST_W-1:0] delay_rd_data;
 
@@ -64,6 +65,7 @@ module lh_phy (
   reg  [   `LH_BURST_W-1:0] rdata_reg;
   reg                       rd_issue_reg;
   reg  [      `LH_RT_W-1:0] rd_tag_reg;
+  reg  [         LAT_W-1:0] rd_lat_reg;
 
   // read tag pipe
   reg  [         SLOTS-1:0] tag_valid_reg;
@@ -84,6 +86,8 @@ module lh_phy (
   reg                       err_mode_next;
   reg  [         LAT_W-1:0] quiet_reg;
   reg  [         LAT_W-1:0] quiet_next;
+  wire [         LAT_W-1:0] quiet_left;
+  wire [         LAT_W-1:0] quiet_load;
 
   // read return
   reg                       phy_err_event_reg;
@@ -104,26 +108,29 @@ module lh_phy (
     end
   end
 
-  // write data: slot written at n+3 and read at n+WL-2 into the output register at n+WL.
-  // WL of 4 registers the encoder's burst directly and WL of 5 through the hold register,
-  // because the ram cannot return a slot in the cycle after its write.
+  // A burst takes the WL in force when the encoder delivers it at n+3. Its bit enters the
+  // pending pipe at slot WL-5 and moves down to slot 0, and its word goes to the delay slot
+  // that the time reaches at n+WL-2, so nothing of the burst is left once it has been sent.
+  // WL of 4 registers the encoder's burst directly and WL of 5 goes through the hold
+  // register, because the ram cannot return a slot in the cycle after its write.
   assign wr_delay = cfg_lat_wl - MIN_WL;
   assign wr_delay_short = wr_delay[DLY_W-1:0];
   assign wr_delay_unused = ^wr_delay[LAT_W-1:DLY_W];
   assign wl_minimum = (cfg_lat_wl <= MIN_WL);
   assign wl_five = (cfg_lat_wl == MIN_WL + 1'b1);
-  assign delay_rd_addr = time_reg - wr_delay_short + 1'b1;
-  assign wr_pending_pad = {{(DLY_SLOTS - PEND) {1'b0}}, wr_pending_reg};
-  assign delay_rd_en = !wl_minimum && !wl_five && wr_pending_pad[wr_delay_short-4'd2];
+  assign wr_insert = (enc_valid && !wl_minimum) ?
+      ({{(PEND - 1) {1'b0}}, 1'b1} << (wr_delay_short - 1'b1)) : {PEND{1'b0}};
+  assign delay_wr_addr = time_reg + wr_delay_short - 1'b1;
+  assign delay_rd_en = wr_pending_reg[1];
 
   always @(*) begin
-    wr_pending_next  = {wr_pending_reg[PEND-2:0], enc_valid};
-    wdata_valid_next = wl_minimum ? enc_valid : wr_pending_pad[wr_delay_short-1'b1];
+    wr_pending_next  = {1'b0, wr_pending_reg[PEND-1:1]} | wr_insert;
+    wdata_valid_next = (wl_minimum && enc_valid) || wr_pending_reg[0];
 
     wdata_next = delay_rd_data;
-    if (wl_minimum) begin
+    if (wl_minimum && enc_valid) begin
       wdata_next = enc_burst;
-    end else if (wl_five) begin
+    end else if (hold_valid_reg) begin
       wdata_next = hold_burst_reg;
     end
   end
@@ -159,6 +166,14 @@ module lh_phy (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= enc_valid && wl_five;
+    end
+  end
+
+  always @(posedge clk) begin
     if (enc_valid && wl_five) begin
       hold_burst_reg <= enc_burst;
     end
@@ -172,11 +187,11 @@ module lh_phy (
   ) u_wdata_delay (
       .clk    (clk),
       .wr_en  (enc_valid && !wl_minimum && !wl_five),
-      .wr_addr(time_reg),
+      .wr_addr(delay_wr_addr),
       .wr_data(enc_burst),
       .wr_mask(1'b1),
       .rd_en  (delay_rd_en),
-      .rd_addr(delay_rd_addr),
+      .rd_addr(time_reg),
       .rd_data(delay_rd_data)
   );
 
@@ -184,8 +199,8 @@ module lh_phy (
   assign m_phy_wdata = wdata_reg;
 
   // The read side works on the phy inputs and the read commands registered once, so it
-  // runs one cycle behind the pins. Read tags enter at slot RL-1 and reach slot 0 in the
-  // cycle the registered burst is due.
+  // runs one cycle behind the pins. Read tags enter at slot RL-1, with the RL of the RD's own
+  // cycle, and reach slot 0 in the cycle the registered burst is due.
   always @(posedge clk) begin
     if (!rst_n) begin
       rdata_valid_reg <= 1'b0;
@@ -199,9 +214,10 @@ module lh_phy (
   always @(posedge clk) begin
     rdata_reg  <= m_phy_rdata;
     rd_tag_reg <= rd_tag;
+    rd_lat_reg <= cfg_lat_rl;
   end
 
-  assign rd_slot = cfg_lat_rl - 1'b1;
+  assign rd_slot = rd_lat_reg - 1'b1;
   assign pipe_busy = rd_issue_reg || (|tag_valid_reg);
 
   assign rd_insert = {{(SLOTS - 1) {1'b0}}, rd_issue_reg} << rd_slot;
@@ -244,19 +260,21 @@ module lh_phy (
   assign burst_unexpected = rdata_valid_reg && !head_valid;
   assign error_now = !err_mode_reg && (burst_missing || burst_unexpected);
 
-  // returns are discarded until RL cycles pass after the error and after the last read
+  // Returns are discarded until RL cycles pass after the error and after the last read. The
+  // count runs down from the RL in force at each of them, and the longer wait is kept.
+  assign quiet_left = (quiet_reg != {LAT_W{1'b0}}) ? quiet_reg - 1'b1 : {LAT_W{1'b0}};
+  assign quiet_load = rd_issue_reg ? rd_lat_reg : cfg_lat_rl;
+
   always @(*) begin
-    quiet_next = quiet_reg;
-    if (error_now || rd_issue_reg) begin
-      quiet_next = {LAT_W{1'b0}};
-    end else if (quiet_reg != {LAT_W{1'b1}}) begin
-      quiet_next = quiet_reg + 1'b1;
+    quiet_next = quiet_left;
+    if ((error_now || rd_issue_reg) && (quiet_load > quiet_left)) begin
+      quiet_next = quiet_load;
     end
 
     err_mode_next = err_mode_reg;
     if (error_now) begin
       err_mode_next = 1'b1;
-    end else if (!rd_issue_reg && (quiet_reg >= cfg_lat_rl)) begin
+    end else if (!rd_issue_reg && (quiet_reg == {LAT_W{1'b0}})) begin
       err_mode_next = 1'b0;
     end
   end
