@@ -352,14 +352,18 @@ module lh_subch (
       .idle(sched_idle)
   );
 
-  // writes between their WR and the data burst
-  // the write queue frees an entry at its WR, so the subchannel only counts as idle once the
-  // burst has left the phy, otherwise an apply could change WL under data in the delay line
+  // The queues free an entry at its column command, so the subchannel counts as idle only once
+  // every write burst has left the phy and every read has completed there, to keep an apply
+  // from changing WL or RL under a command in flight.
   localparam FLIGHT_W = 7;
 
   wire wr_issue = (cmd1[`LH_C_OP+:4] == `LH_OP_WR) || (cmd1[`LH_C_OP+:4] == `LH_OP_WRA);
+  wire rd_issue = (cmd1[`LH_C_OP+:4] == `LH_OP_RD) || (cmd1[`LH_C_OP+:4] == `LH_OP_RDA);
+  wire rd_valid;
   reg [FLIGHT_W-1:0] wr_flight_reg;
   reg [FLIGHT_W-1:0] wr_flight_next;
+  reg [FLIGHT_W-1:0] rd_flight_reg;
+  reg [FLIGHT_W-1:0] rd_flight_next;
 
   always @* begin
     wr_flight_next = wr_flight_reg;
@@ -368,16 +372,24 @@ module lh_subch (
     end else if (!wr_issue && m_phy_wdata_valid) begin
       wr_flight_next = wr_flight_reg - 1'b1;
     end
+
+    rd_flight_next = rd_flight_reg;
+    if (rd_issue && !rd_valid) begin
+      rd_flight_next = rd_flight_reg + 1'b1;
+    end else if (!rd_issue && rd_valid) begin
+      rd_flight_next = rd_flight_reg - 1'b1;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_flight_reg <= {FLIGHT_W{1'b0}};
+      rd_flight_reg <= {FLIGHT_W{1'b0}};
     end else begin
       wr_flight_reg <= wr_flight_next;
+      rd_flight_reg <= rd_flight_next;
     end
   end
-
 
   // tracker input from the issue register, sub-bank from the top two bits of the configured row
   wire [`LH_ROW_W-1:0] act_row = cmd0[`LH_C_ROW+:`LH_ROW_W];
@@ -470,13 +482,12 @@ module lh_subch (
       .idle(mit_idle)
   );
 
-  assign idle = sched_idle & rh_idle & mit_idle & scrub_idle & ~wr_issue &
-      (wr_flight_reg == {FLIGHT_W{1'b0}});
+  assign idle = sched_idle & rh_idle & mit_idle & scrub_idle & ~wr_issue & ~rd_issue &
+      (wr_flight_reg == {FLIGHT_W{1'b0}}) & (rd_flight_reg == {FLIGHT_W{1'b0}});
 
   // phy interface and ecc
   wire enc_valid;
   wire [`LH_BURST_W-1:0] enc_burst;
-  wire rd_valid;
   wire [`LH_BURST_W-1:0] rd_burst;
   wire [`LH_RT_W-1:0] rd_tag_out;
   wire rd_phy_err;
