@@ -41,3 +41,9 @@ $(eval $(call subch_mode,subch_mit_faw11,+mode=mit_faw_banks +banks=11 +seed=49)
 $(eval $(call subch_mode,subch_mit_faw16,+mode=mit_faw_banks +banks=16 +seed=50))
 $(eval $(call subch_mode,subch_age_order,+mode=age_order +seed=51))
 $(eval $(call subch_mode,subch_closed_writes,+mode=closed_writes +seed=52))
+$(eval $(call subch_mode,subch_ref_apply_mode,+mode=ref_apply_mode +seed=53))
+$(eval $(call subch_mode,subch_ref_apply_balance,+mode=ref_apply_balance +seed=54))
+$(eval $(call subch_mode,subch_temp_rate_skew,+mode=temp_rate_skew +seed=55))
+
+# the subchannel testbench includes its mode files
+$(BUILD)/subch_random/Vtb_lh_subch: $(wildcard dv/tb/tb_lh_subch_*.sv)

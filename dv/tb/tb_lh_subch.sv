@@ -1671,6 +1671,8 @@ module tb_lh_subch;
     end
   endtask
 
+`include "dv/tb/tb_lh_subch_ref.sv"
+
   // configuration of the test configuration's register reset values
   task automatic config_defaults();
     cfg_t_rcd = 8'd5;
@@ -1779,6 +1781,8 @@ module tb_lh_subch;
       "ref_ab": config_refresh(0, 0, 1, 1, 320, 624, 0);
       "ref_sb": config_refresh(1, 1, 2, 2, 1248, 624, 1);
       "ref_idle": config_refresh(0, 0, 1, 3, 320, 624, 0);
+      "ref_apply_balance": config_refresh(1, 1, 8, 2, 1248, 624, 0);
+      "temp_rate_skew": config_refresh(0, 0, 1, 3, 1248, 624, 1);
       "mit_faw": begin
         cfg_page_policy = 2'd2;
         cfg_t_faw = 8'd64;
@@ -1835,6 +1839,9 @@ module tb_lh_subch;
       "ref_ab": mode_refresh(320);
       "ref_sb": mode_refresh(312);
       "ref_idle": mode_ref_idle(320);
+      "ref_apply_mode": mode_ref_apply_mode();
+      "ref_apply_balance": mode_ref_apply_balance();
+      "temp_rate_skew": mode_temp_rate_skew();
       "seq_bw": mode_seq_bw();
       "rand_bw": mode_rand_bw();
       "wm_exit": mode_wm_exit();
