@@ -29,7 +29,10 @@ module lh_ref (
   localparam WINDOW_W = 17;
 
   localparam signed [BALANCE_W-1:0] BALANCE_MAX = {1'b0, {(BALANCE_W - 1) {1'b1}}};
+  localparam signed [BALANCE_W-1:0] DOUBLE_MAX = {2'b00, {(BALANCE_W - 2) {1'b1}}};
   localparam [INDEX_W-1:0] LAST_INDEX = {INDEX_W{1'b1}};
+  localparam RATE_W = 2;
+  localparam RATE_HISTORY = 3;
 
   // interval scaled by the temperature rate
   reg  [INTERVAL_W-1:0] interval_next;
@@ -42,15 +45,53 @@ module lh_ref (
   assign sb_mode = cfg_ref_fgr && cfg_ref_sb_en;
   assign window_last = (cfg_ref_fgr ? {cfg_rh_window, 1'b0} : {1'b0, cfg_rh_window}) - 1'b1;
 
+  // fastest rate of the last four cycles
+  // The two bits of rate come through separate synchronizers and can settle up to three cycles
+  // apart, so a sample can hold a value that is neither the old nor the new rate.
+  reg  [RATE_HISTORY*RATE_W-1:0] rate_history_reg;
+  wire [              RATE_W-1:0] rate_fastest;
+
+  assign rate_fastest = rate | rate_history_reg[0+:RATE_W] | rate_history_reg[RATE_W+:RATE_W] |
+      rate_history_reg[2*RATE_W+:RATE_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rate_history_reg <= {(RATE_HISTORY * RATE_W) {1'b0}};
+    end else begin
+      rate_history_reg <= {rate_history_reg[0+:(RATE_HISTORY-1)*RATE_W], rate};
+    end
+  end
+
   always @(*) begin
-    case (rate)
+    case (rate_fastest)
       2'd0: interval_next = interval_base;
       2'd1: interval_next = {1'b0, interval_base[INTERVAL_W-1:1]};
       default: interval_next = {2'b00, interval_base[INTERVAL_W-1:2]};
     endcase
   end
 
-  // per-rank interval, credit, bank index and window count
+  // mode of the previous cycle
+  // The row picker chose the command now on the pins one cycle ago, so it is counted under
+  // that mode even when an apply has changed REF_CTRL since.
+  reg  fgr_chosen_reg;
+  reg  sb_chosen_reg;
+  wire fgr_change;
+  wire sb_change;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fgr_chosen_reg <= 1'b0;
+      sb_chosen_reg  <= 1'b0;
+    end else begin
+      fgr_chosen_reg <= cfg_ref_fgr;
+      sb_chosen_reg  <= sb_mode;
+    end
+  end
+
+  assign fgr_change = fgr_chosen_reg != cfg_ref_fgr;
+  assign sb_change = sb_chosen_reg != sb_mode;
+
+  // per-rank interval, balance, bank index and window count
   // each rank has its own interval timer, because self-refresh exit restarts the accounting of
   // one rank while the other may still be asleep
   genvar r;
@@ -62,6 +103,11 @@ module lh_ref (
       wire                         rank_run;
       reg signed  [BALANCE_W-1:0] balance_reg;
       reg signed  [BALANCE_W-1:0] balance_next;
+      reg signed  [BALANCE_W-1:0] balance_count;
+      wire signed [BALANCE_W-1:0] balance_half;
+      wire signed [BALANCE_W-1:0] view_half;
+      wire signed [BALANCE_W-1:0] view_double;
+      wire signed [BALANCE_W-1:0] balance_view;
       reg         [  INDEX_W-1:0] sb_bank_reg;
       reg         [  INDEX_W-1:0] sb_bank_next;
       reg         [ WINDOW_W-1:0] window_count_reg;
@@ -85,7 +131,7 @@ module lh_ref (
         end
       end
 
-      // a new rate or mode takes effect from the next interval
+      // a new rate or mode takes effect from the next interval, so the one in progress keeps its length
       always @(posedge clk) begin
         if (!rst_n) begin
           interval_reg <= {INTERVAL_W{1'b0}};
@@ -99,25 +145,43 @@ module lh_ref (
       end
 
       // the fourth REFSB of a set counts as the refresh
-      assign refresh_done = ref_issue[r] && (!sb_mode || (sb_bank_reg == LAST_INDEX));
+      assign refresh_done = ref_issue[r] && (!sb_chosen_reg || (sb_bank_reg == LAST_INDEX));
+
+      // A change of FGR converts the balance at two fine-granularity refreshes per normal one.
+      // A debt is rounded up and a credit down, and both are ceil(x / 2). The flags show the
+      // converted value already in the cycle of the change, because the row picker chooses under
+      // the new mode in that cycle.
+      assign balance_half = (balance_count >>> 1) + $signed({{(BALANCE_W - 1) {1'b0}}, balance_count[0]});
+      assign view_half = (balance_reg >>> 1) + $signed({{(BALANCE_W - 1) {1'b0}}, balance_reg[0]});
+      assign view_double = (balance_reg > DOUBLE_MAX) ? BALANCE_MAX : {balance_reg[BALANCE_W-2:0], 1'b0};
+      assign balance_view = fgr_change ? (fgr_chosen_reg ? view_half : view_double) : balance_reg;
 
       always @(*) begin
-        balance_next = balance_reg;
-        if (!rank_run) begin
-          balance_next = {BALANCE_W{1'b0}};
-        end else if (interval_end[r] && !refresh_done) begin
+        balance_count = balance_reg;
+        if (interval_end[r] && !refresh_done) begin
           if (balance_reg != BALANCE_MAX) begin
-            balance_next = balance_reg + 1'b1;
+            balance_count = balance_reg + 1'b1;
           end
         end else if (!interval_end[r] && refresh_done) begin
-          balance_next = balance_reg - 1'b1;
+          balance_count = balance_reg - 1'b1;
         end
 
-        sb_bank_next = sb_bank_reg;
         if (!rank_run) begin
+          balance_next = {BALANCE_W{1'b0}};
+        end else if (fgr_change && fgr_chosen_reg) begin
+          balance_next = balance_half;
+        end else if (fgr_change) begin
+          balance_next = (balance_count > DOUBLE_MAX) ? BALANCE_MAX : {balance_count[BALANCE_W-2:0], 1'b0};
+        end else begin
+          balance_next = balance_count;
+        end
+
+        // a set in progress is dropped when the mode changes
+        sb_bank_next = sb_bank_reg;
+        if (!rank_run || sb_change) begin
           sb_bank_next = {INDEX_W{1'b0}};
         end else if (ref_issue[r]) begin
-          sb_bank_next = sb_mode ? sb_bank_reg + 1'b1 : {INDEX_W{1'b0}};
+          sb_bank_next = sb_chosen_reg ? sb_bank_reg + 1'b1 : {INDEX_W{1'b0}};
         end
       end
 
@@ -131,9 +195,10 @@ module lh_ref (
         end
       end
 
-      assign ref_due[r] = rank_run && (balance_reg > $signed({BALANCE_W{1'b0}}));
-      assign ref_urgent[r] = rank_run && (balance_reg >= postpone);
-      assign ref_pull_ok[r] = rank_run && (balance_reg > -pullin);
+      // a balance outside new bounds stays urgent or stops pull-in until it is back inside
+      assign ref_due[r] = rank_run && (balance_view > $signed({BALANCE_W{1'b0}}));
+      assign ref_urgent[r] = rank_run && (balance_view >= postpone);
+      assign ref_pull_ok[r] = rank_run && (balance_view > -pullin);
       assign ref_sb[r] = sb_mode;
       assign ref_sb_bank[r*INDEX_W+:INDEX_W] = sb_mode ? sb_bank_reg : {INDEX_W{1'b0}};
 

@@ -21,10 +21,39 @@ module lh_ref_chk (
 
   logic reset_done;
 
+  // values the row picker saw when it chose the command now on the pins
+  logic fgr_seen;
+  logic [3:0] postpone_seen;
+  logic [3:0] pullin_seen;
+  logic [`LH_RANKS-1:0] sb_seen;
+  logic [2*`LH_RANKS-1:0] bank_seen;
+  logic [`LH_RANKS-1:0] pull_seen;
+  logic [`LH_RANKS-1:0] refsb_seen;
+  logic [`LH_RANKS-1:0] stop_seen;
+  logic fgr_change;
+  logic cfg_change;
+
   always_ff @(posedge clk) begin
     if (!rst_n) reset_done <= 1'b0;
     else reset_done <= 1'b1;
+    fgr_seen <= cfg_ref_fgr;
+    postpone_seen <= cfg_ref_postpone;
+    pullin_seen <= cfg_ref_pullin;
+    sb_seen <= ref_sb;
+    bank_seen <= ref_sb_bank;
+    pull_seen <= ref_pull_ok;
+    refsb_seen <= ref_issue & sb_seen;
+    stop_seen <= ref_stop;
   end
+
+  assign fgr_change = reset_done && (cfg_ref_fgr != fgr_seen);
+  assign cfg_change = reset_done && (fgr_change || ref_sb != sb_seen ||
+                                     cfg_ref_postpone != postpone_seen || cfg_ref_pullin != pullin_seen);
+
+  // two fine-granularity refreshes per normal one, debt rounded up and credit down
+  function automatic int convert(int value, logic from_fgr);
+    return from_fgr ? (value + 1) >>> 1 : 2 * value;
+  endfunction
 
   a_bounds_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -33,6 +62,52 @@ module lh_ref_chk (
                    cfg_ref_pullin <= (cfg_ref_fgr ? 4'd8 : 4'd4));
 
   for (genvar r = 0; r < `LH_RANKS; r++) begin : g_rank
+    logic rank_run;
+    logic done;
+    logic outside;
+    logic excursion;
+    logic excursion_next;
+    int balance;
+    int view;
+    int balance_next;
+    int ceiling;
+    int floor_value;
+    int postpone;
+    int pullin;
+
+    // D - R by the rules of the specification, in units of the mode in force
+    always_comb begin
+      rank_run = run && !ref_stop[r];
+      postpone = int'(cfg_ref_postpone);
+      pullin = int'(cfg_ref_pullin);
+      done = ref_issue[r] && (!sb_seen[r] || bank_seen[2*r+:2] == 2'd3);
+      view = fgr_change ? convert(balance, fgr_seen) : balance;
+      balance_next = balance + int'(interval_end[r]) - int'(done);
+      if (fgr_change) balance_next = convert(balance_next, fgr_seen);
+      outside = balance_next > postpone || balance_next < -pullin;
+      excursion_next = (cfg_change ? outside : excursion) && !(interval_end[r] && !outside);
+    end
+
+    // A balance left outside lowered bounds by an apply may not grow by more than the
+    // interval in progress, and never more than one above its lowest value since.
+    always_ff @(posedge clk) begin
+      if (!rst_n || !rank_run) begin
+        balance <= 0;
+        excursion <= 1'b0;
+        ceiling <= 0;
+        floor_value <= 0;
+      end else begin
+        balance <= balance_next;
+        excursion <= excursion_next;
+        if (cfg_change) begin
+          ceiling <= (balance_next > postpone ? balance_next : postpone) + 1;
+          floor_value <= balance_next < -pullin ? balance_next : -pullin;
+        end else if ((balance_next > postpone ? balance_next : postpone) + 1 < ceiling) begin
+          ceiling <= (balance_next > postpone ? balance_next : postpone) + 1;
+        end
+      end
+    end
+
     a_idle_before_run :
     assert property (@(posedge clk) disable iff (!rst_n)
                      !run |-> !ref_due[r] && !ref_urgent[r] && !ref_issue[r]);
@@ -41,6 +116,17 @@ module lh_ref_chk (
     a_due_pull_ok :
     assert property (@(posedge clk) disable iff (!rst_n) ref_due[r] |-> ref_pull_ok[r]);
 
+    // flags follow the balance and the bounds in force
+    a_due_balance :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     rank_run |-> ref_due[r] == (view > 0));
+    a_urgent_balance :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     rank_run |-> ref_urgent[r] == (view >= postpone));
+    a_pull_balance :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     rank_run |-> ref_pull_ok[r] == (view > -pullin));
+
     // same-bank refresh only in fgr mode with sb_en, in index order
     a_sb_mode :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -48,36 +134,32 @@ module lh_ref_chk (
     a_sb_bank_idle :
     assert property (@(posedge clk) disable iff (!rst_n) !ref_sb[r] |->
                      ref_sb_bank[2*r+:2] == 2'd0);
+    a_sb_start :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     ref_sb[r] && !sb_seen[r] |-> ref_sb_bank[2*r+:2] == 2'd0);
     a_sb_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     ref_issue[r] && ref_sb[r] |=>
-                     ref_sb_bank[2*r+:2] == $past(
-        ref_sb_bank[2*r+:2]
-    ) + 2'd1);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     ref_sb[r] && sb_seen[r] && refsb_seen[r] |->
+                     ref_sb_bank[2*r+:2] == bank_seen[2*r+:2] + 2'd1);
     a_sb_hold :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_done) !$past(
-        ref_issue[r]
-    ) && !$past(
-        ref_stop[r]
-    ) && $stable(
-        ref_sb[r]
-    ) |-> $stable(
-        ref_sb_bank[2*r+:2]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     ref_sb[r] && sb_seen[r] && !refsb_seen[r] && !stop_seen[r] |->
+                     ref_sb_bank[2*r+:2] == bank_seen[2*r+:2]);
 
-    // D - R never passes POSTPONE and R - D never passes PULLIN
+    // D - R never passes POSTPONE and R - D never passes PULLIN, except after an apply
     a_postpone_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     ref_urgent[r] && interval_end[r] |->
-                     ref_issue[r] && (!ref_sb[r] || ref_sb_bank[2*r+:2] == 2'd3));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     rank_run && !excursion_next |-> balance_next <= postpone);
     a_pullin_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     ref_issue[r] && (!ref_sb[r] || ref_sb_bank[2*r+:2] == 2'd3) |->
-                     ref_pull_ok[r] || interval_end[r]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     rank_run && !excursion_next |-> balance_next >= -pullin);
+    a_excursion_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     rank_run && excursion_next && !cfg_change |->
+                     balance_next <= ceiling && balance_next >= floor_value);
     a_issue_needed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     ref_issue[r] |->
-                     ref_pull_ok[r] || (ref_sb[r] && ref_sb_bank[2*r+:2] != 2'd0));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     ref_issue[r] |-> pull_seen[r] || (sb_seen[r] && bank_seen[2*r+:2] != 2'd0));
 
     a_window_cause :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) window_tick[r] |-> $past(
