@@ -47,7 +47,11 @@ port                dir    width  description
 
 ``temp_rate`` passes through a two-flop synchronizer. Value 0 keeps the
 programmed refresh intervals, 1 halves them and 2 or 3 divides them by four. A
-change takes effect from the next refresh interval.
+change takes effect from the next refresh interval. The two bits of
+``temp_rate`` can change in any order and reach the block up to two cycles
+apart. Each refresh interval uses the fastest rate among the synchronized
+values of the last four cycles, so a change never gives an interval longer
+than both the old and the new rate allow.
 
 AXI4 slave ports
 ~~~~~~~~~~~~~~~~
@@ -1226,11 +1230,12 @@ Refresh
 
 Each rank of each subchannel owes one refresh per interval. The interval is
 ``T_REFI`` in normal mode and ``T_REFI2`` in fine-granularity mode
-(``REF_CTRL.FGR``), divided by the rate that ``temp_rate`` selects. In normal
-mode each refresh is a REFAB. In fine-granularity mode with ``REF_CTRL.SB_EN``
-set, each refresh is a set of four REFSB, one for each bank index, issued in
-index order 0 to 3, and otherwise a REFAB. REFSB is never issued in normal
-mode.
+(``REF_CTRL.FGR``), divided by the rate that ``temp_rate`` selects (see
+`Clock, reset and miscellaneous`_). In normal mode each refresh is a REFAB. In
+fine-granularity mode with ``REF_CTRL.SB_EN`` set, each refresh is a set of
+four REFSB, one for each bank index, issued in index order 0 to 3, and
+otherwise a REFAB. REFSB is never issued in normal mode, except for the one
+case at a timing apply described below.
 
 Let D(t) be the number of intervals that have ended by cycle t since init done
 (or since the rank's last SRX, see `Power management`_), and R(t) the
@@ -1239,6 +1244,23 @@ rank must always have D(t) - R(t) at most ``REF_CTRL.POSTPONE`` and R(t) - D(t)
 at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
 normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
 its postponement bound blocks ACT to its target banks until it issues.
+
+A timing apply carries the balance D(t) - R(t) of each rank over. When the
+apply changes ``REF_CTRL.FGR``, the balance is converted at two
+fine-granularity refreshes per normal refresh, with a debt rounded up and a
+credit rounded down. A debt of 5 fine-granularity refreshes becomes 3 normal
+ones, for example, and a credit of 3 becomes 1. The interval in progress at the
+apply ends at its old length. A refresh command issued before the apply counts
+under the old mode. This includes a command on ``m_phyS_cmd0`` up to two
+cycles after the apply, because the controller chose it before the new values
+were in force, and such a command can be a REFSB that follows an apply into
+normal mode. An apply that leaves same-bank mode abandons a set in progress,
+which then does not count, and after an apply into same-bank mode the first set
+starts at index 0. An apply that keeps same-bank mode lets a set in progress
+continue.
+While the balance of a rank lies above the new ``POSTPONE``, its refreshes are
+urgent, and while it lies below minus the new ``PULLIN``, no refresh is
+pulled in. This lasts until the balance is back inside the bounds.
 
 Nominal refresh mode and ``SB_EN`` are chosen in the test configuration so that
 the sequential read target can be met (the reset value of ``REF_CTRL`` selects

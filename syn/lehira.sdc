@@ -63,5 +63,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
 # Exception: temp_rate is asynchronous to clk and enters only the two-flop
-# synchronizer u_rate_sync (lh_sync), so no path from it is timed.
+# synchronizer u_rate_sync (lh_sync), so no path from it is timed. Each bit has
+# its own synchronizer, and no skew between the bits is bounded here because
+# lh_ref uses the fastest rate of the last four synchronized samples, which
+# absorbs the two cycles allowed at the port and the cycle the synchronizers add.
 set_false_path -from [get_ports {temp_rate[*]}]
