@@ -44,4 +44,9 @@ $(eval $(call subch_mode,subch_closed_writes,+mode=closed_writes +seed=52))
 $(eval $(call subch_mode,subch_wl_apply,+mode=wl_apply +seed=53))
 $(eval $(call subch_mode,subch_rl_apply,+mode=rl_apply +seed=54))
 $(eval $(call subch_mode,subch_rl_inflight,+mode=rl_inflight +seed=55))
-$(BUILD)/subch_random/Vtb_lh_subch: dv/tb/tb_lh_subch_lat.sv
+$(eval $(call subch_mode,subch_ref_apply_mode,+mode=ref_apply_mode +seed=53))
+$(eval $(call subch_mode,subch_ref_apply_balance,+mode=ref_apply_balance +seed=54))
+$(eval $(call subch_mode,subch_temp_rate_skew,+mode=temp_rate_skew +seed=55))
+
+# the subchannel testbench includes its mode files
+$(BUILD)/subch_random/Vtb_lh_subch: $(wildcard dv/tb/tb_lh_subch_*.sv)
