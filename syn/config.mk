@@ -71,3 +71,9 @@ export TMPDIR    ?= /tmp
 # layout (make pnr, reduced build)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# hold repair of the block-boundary inputs, see syn/pnr_hold.tcl
+export LH_MAX_BUFFER_PERCENT ?= 20
+export HOLD_SLACK_MARGIN     ?= 0
+export PRE_CTS_TCL           = $(LH_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(LH_ROOT)/syn/pnr_hold.tcl
