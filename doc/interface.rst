@@ -252,14 +252,24 @@ reset by the same ``rst_n``, and reset implies DRAM reinitialization, so DRAM
 contents are lost. A reset of at least 16 cycles is required (the clock-gate
 rule below).
 
-From the first rising edge of ``clk`` at which ``rst_n`` is low (outputs are
-registered, so the cycle in which reset is first sampled still shows the state
-before it), and afterwards until every subchannel's
-``m_phyS_init_done`` is high and ``CTRL.ENABLE`` is 1, every ready output of the
-AXI ports (AWREADY, WREADY, ARREADY) is low and BVALID and RVALID are low. APB
-accesses are taken from the first cycle after reset. ``m_phyS_cmd0``,
-``m_phyS_cmd1`` are NOP and ``m_phyS_wdata_valid`` is low during reset and until
-init done. No command reaches a DRAM before its initialization is done.
+``rst_n`` is registered once inside the block, and the block acts on it one
+cycle after it is sampled, when entering and when leaving reset. Let edge n be
+the first rising edge of ``clk`` at which ``rst_n`` is sampled low. The outputs
+can still change at edge n as in normal operation, and they take their reset
+values at edge n + 1. Let edge m be the first rising edge at which ``rst_n`` is
+sampled high again. The block is still in reset at edge m and takes its first
+step out of reset at edge m + 1. The reset seen inside the block therefore
+has the length of the reset at the port.
+
+From edge n + 1 until every subchannel's ``m_phyS_init_done`` is high and
+``CTRL.ENABLE`` is 1, every ready output of the AXI ports (AWREADY, WREADY,
+ARREADY) is low and BVALID and RVALID are low. ``m_phyS_cmd0`` and
+``m_phyS_cmd1`` are NOP and ``m_phyS_wdata_valid`` is low over the same cycles,
+up to init done. No command reaches a DRAM before its initialization is done.
+
+APB accesses are taken from edge m + 1. An access whose access phase is
+sampled at edge m is held with PREADY low and taken at edge m + 1, so its
+PREADY is sampled high at edge m + 2, one cycle later than outside reset.
 
 Clearing ``CTRL.ENABLE`` stops every port from accepting a new AR or AW.
 Transactions already accepted complete, and W beats of accepted write bursts are
@@ -269,8 +279,10 @@ for data. While its write lines cannot be inserted, a port takes W data for up
 to 32 lines. A read line waits only for room in the reorder buffer bank of its
 own subchannel, and the lines behind it in AR order wait with it.
 
-Every clock-gate enable is held high while ``rst_n`` is low, so a reset reaches
-every flop of a gated group. This is why reset must last 16 cycles.
+Every clock-gate enable is held high while the registered reset is low, so a
+reset reaches every flop of a gated group. This is why reset must last 16
+cycles. Because the register delays entry and release alike, the 16 cycles are
+counted at the ``rst_n`` port.
 
 AXI behaviour
 -------------

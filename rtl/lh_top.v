@@ -491,9 +491,20 @@ module lh_top (
       .sync_out(rate)
   );
 
+  // registered resets, one flop per unit instance
+  // Every unit takes its reset from a flop of its own, so the release reaches
+  // every unit in the same cycle over a timed path of one cycle. keep stops
+  // synthesis merging the copies into one flop with the whole fanout.
+  reg csr_rst_n_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    csr_rst_n_reg <= rst_n;
+  end
+
   lh_csr u_csr (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (csr_rst_n_reg),
       .s_apb_psel       (s_apb_psel),
       .s_apb_penable    (s_apb_penable),
       .s_apb_pwrite     (s_apb_pwrite),
@@ -602,9 +613,16 @@ module lh_top (
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_port
       for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+        reg map_rst_n_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+          map_rst_n_reg <= rst_n;
+        end
+
         lh_map u_map (
             .clk          (clk),
-            .rst_n        (rst_n),
+            .rst_n        (map_rst_n_reg),
             .cfg_row_bits (cfg_map_row_bits),
             .cfg_two_ranks(cfg_map_two_ranks),
             .cfg_col_low  (cfg_map_col_low),
@@ -618,11 +636,18 @@ module lh_top (
         );
       end
 
+      reg axi_rst_n_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        axi_rst_n_reg <= rst_n;
+      end
+
       lh_axi #(
           .PORT(port)
       ) u_axi (
           .clk                  (clk),
-          .rst_n                (rst_n),
+          .rst_n                (axi_rst_n_reg),
         .s_axi_awid    (axi_awid[port*8+:8]),
         .s_axi_awaddr  (axi_awaddr[port*40+:40]),
         .s_axi_awlen   (axi_awlen[port*8+:8]),
@@ -709,9 +734,16 @@ module lh_top (
       // the second subchannel's lfsr starts from the seed rotated by half a word
       wire [31:0] rh_seed = (sub == 0) ? cfg_rh_seed : {cfg_rh_seed[15:0], cfg_rh_seed[31:16]};
 
+      reg subch_rst_n_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        subch_rst_n_reg <= rst_n;
+      end
+
       lh_subch u_subch (
           .clk              (clk),
-          .rst_n            (rst_n),
+          .rst_n            (subch_rst_n_reg),
           .cg_test_en       (cg_test_en),
           .cfg_t_rcd           (cfg_t_rcd),
           .cfg_t_rp            (cfg_t_rp),

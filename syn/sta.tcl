@@ -7,10 +7,16 @@ foreach lib $::env(WC_LIB_FILES) {
 read_db $::env(RESULTS_DIR)/1_synth.odb
 read_sdc $::env(RESULTS_DIR)/1_synth.sdc
 
-# Report-only exception, not in the SDC: before placement the synchronous
-# reset rst_n is one unbuffered net to every resettable flop, so its paths
-# are meaningless until the flow buffers it; make pnr times them.
-set_false_path -from [get_ports rst_n]
+# Report-only exception, not in the SDC: before placement each registered
+# reset of lh_top (a *rst_n_reg flop) is one unbuffered net to every
+# resettable flop of its unit, so its paths are meaningless until the flow
+# buffers them. make pnr times them from the unit's rst_n pin. The paths from
+# the rst_n port into those flops are timed here.
+set reset_registers [get_cells -hierarchical -quiet *rst_n_reg*]
+if { [llength $reset_registers] == 0 } {
+  error "no registered reset found in the netlist"
+}
+set_false_path -from $reset_registers
 
 set dir $::env(REPORTS_DIR)
 set f [open $dir/lh_sta_summary.txt w]

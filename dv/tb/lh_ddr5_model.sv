@@ -39,6 +39,8 @@ module lh_ddr5_model
     parameter int REF_PULLIN = 4,
     // the controller counts intervals from its own registered copy of init done
     parameter int REF_SLACK_CYCLES = 16,
+    // cycles between rst_n at the pins and the controller acting on it
+    parameter int RESET_LATENCY = 0,
     parameter int PRINT_LIMIT = 8
 ) (
     input logic clk,
@@ -95,6 +97,7 @@ module lh_ddr5_model
     device.set_timing(T_XS, TXS_NCK);
     device.set_timing(T_XS_DLL, TXS_DLL_NCK);
     device.set_refresh(REF_FGR, REF_SB_EN, REF_POSTPONE, REF_PULLIN, refi, refi2);
+    device.reset_latency = RESET_LATENCY;
     init_done = 1'b0;
     rdata_valid = 1'b0;
     rdata = '0;

@@ -282,7 +282,9 @@ package lh_ddr5_pkg;
     longint seq;
     longint read_index;
     bit reset_seen;
-    bit reset_previous;
+    // cycles of reset so far, and the cycles that the controller takes to act on rst_n
+    int reset_count;
+    int reset_latency;
     int init_count;
 
     // bank state
@@ -1176,7 +1178,8 @@ package lh_ddr5_pkg;
       seq = 0;
       read_index = 0;
       reset_seen = 1'b0;
-      reset_previous = 1'b0;
+      reset_count = 0;
+      reset_latency = 0;
       init_count = 0;
       init_done = 1'b0;
       out_valid = 1'b0;
@@ -1192,18 +1195,18 @@ package lh_ddr5_pkg;
       in_wdata_valid = wdata_valid;
       in_wdata = wdata;
       if (!rst_n) begin
-        if (reset_previous && (cmd0[`LH_C_PHASE-1:`LH_C_OP] != `LH_OP_NOP ||
-                               cmd1[`LH_C_PHASE-1:`LH_C_OP] != `LH_OP_NOP || wdata_valid))
+        if (reset_count > reset_latency && (cmd0[`LH_C_PHASE-1:`LH_C_OP] != `LH_OP_NOP ||
+                                            cmd1[`LH_C_PHASE-1:`LH_C_OP] != `LH_OP_NOP || wdata_valid))
           flag(V_INIT, "command or write data during reset");
         reset_seen = 1'b1;
-        reset_previous = 1'b1;
+        reset_count++;
         clear_state();
         init_count = 0;
         init_done = 1'b0;
         out_valid = 1'b0;
         return;
       end
-      reset_previous = 1'b0;
+      reset_count = 0;
       if (!reset_seen) return;
       if (!init_done && wdata_valid) flag(V_INIT, "write data before init done");
       if (init_done) write_data();

@@ -6,6 +6,8 @@ module tb_lh_top;
 
   localparam int SUBCH = `LH_SUBCH;
   localparam int INIT_CYCLES = 100;
+  // the block acts on rst_n one cycle after it samples it
+  localparam int RESET_LATENCY = 1;
   localparam int T_REFI_RESET = 1248;
   localparam int T_REFI2_RESET = 624;
 `ifdef LH_REDUCED
@@ -234,7 +236,8 @@ module tb_lh_top;
   lh_ddr5_model #(
       .RANKS(`LH_RANKS),
       .BGS(`LH_BGS),
-      .INIT_CYCLES(INIT_CYCLES)
+      .INIT_CYCLES(INIT_CYCLES),
+      .RESET_LATENCY(RESET_LATENCY)
   ) dram0 (
       .clk(clk),
       .rst_n(rst_n),
@@ -251,7 +254,8 @@ module tb_lh_top;
   lh_ddr5_model #(
       .RANKS(`LH_RANKS),
       .BGS(`LH_BGS),
-      .INIT_CYCLES(INIT_CYCLES)
+      .INIT_CYCLES(INIT_CYCLES),
+      .RESET_LATENCY(RESET_LATENCY)
   ) dram1 (
       .clk(clk),
       .rst_n(rst_n),
@@ -301,13 +305,14 @@ module tb_lh_top;
   end
 
   // agents sample at the rising edge and drive at the falling edge
-  // the first cycle of a synchronous reset still shows the state from before it
+  // The block registers rst_n, so its outputs may still change at the first
+  // edge that samples rst_n low and are in reset from the edge after it.
   always @(posedge clk) begin
     if (checking)
       foreach (agents[p]) begin
         agents[p].now = cycle;
         if (rst_n) agents[p].sample();
-        else if (reset_cycles > 0 && axi_ready_or_valid(p)) agents[p].fail("ready or valid during reset");
+        else if (reset_cycles > RESET_LATENCY && axi_ready_or_valid(p)) agents[p].fail("ready or valid during reset");
       end
     if (!rst_n) begin
       checking <= 1'b1;
@@ -348,6 +353,42 @@ module tb_lh_top;
     @(negedge clk);
     s_apb_psel = 1'b0;
     s_apb_penable = 1'b0;
+  endtask
+
+  // A reset of 16 cycles with an APB read in its access phase at the first edge
+  // that samples rst_n high, and an AR queued in the same cycle. The block takes
+  // the read one edge later than an access outside reset, so PREADY is first
+  // sampled high at the third edge from release.
+  task automatic reset_with_read(int addr, int port, axi_burst first_read, output int read_data,
+                                 output bit error);
+    int edges;
+    rst_n = 1'b0;
+    repeat (15) @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'b0;
+    s_apb_paddr = addr[`LH_APB_ADDR_W-1:0];
+    s_apb_pstrb = 4'h0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    s_apb_penable = 1'b1;
+    agents[port].queue_burst(first_read);
+    waiting_for = $sformatf("PREADY of the APB read of %h at the release of reset", addr);
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (!s_apb_pready);
+    read_data = s_apb_prdata;
+    error = s_apb_pslverr;
+    @(negedge clk);
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    if (edges != RESET_LATENCY + 2) begin
+      errors++;
+      $display("ERROR APB read at the release of reset: PREADY at edge %0d, expected %0d", edges,
+               RESET_LATENCY + 2);
+    end
   endtask
 
   task automatic apb_run_queue();

@@ -1145,26 +1145,8 @@
         agents[p].ports_open = 1'b0;
       end
       lh_mem_reset();
-      rst_n = 1'b0;
-      repeat (16) @(negedge clk);
-      rst_n = 1'b1;
-
-      // apb setup phase and an AR in the first cycle after reset
-      s_apb_psel = 1'b1;
-      s_apb_penable = 1'b0;
-      s_apb_pwrite = 1'b0;
-      s_apb_paddr = `LH_REG_SCRUB_CTRL;
-      s_apb_pstrb = 4'h0;
       first_read = line_burst(1'b0, 1, lines[0], 0);
-      agents[0].queue_burst(first_read);
-      @(negedge clk);
-      s_apb_penable = 1'b1;
-      do @(posedge clk); while (!s_apb_pready);
-      value = s_apb_prdata;
-      error = s_apb_pslverr;
-      @(negedge clk);
-      s_apb_psel = 1'b0;
-      s_apb_penable = 1'b0;
+      reset_with_read(`LH_REG_SCRUB_CTRL, 0, first_read, value, error);
       if (value != 0 || error) begin
         errors++;
         $display("ERROR first access after reset: SCRUB_CTRL %08h PSLVERR %0d", value, error);

@@ -272,25 +272,8 @@
       agents[p].ports_open = 1'b0;
     end
     lh_mem_reset();
-    rst_n = 1'b0;
-    repeat (16) @(negedge clk);
-    rst_n = 1'b1;
-
-    s_apb_psel = 1'b1;
-    s_apb_penable = 1'b0;
-    s_apb_pwrite = 1'b0;
-    s_apb_paddr = PM_REG_STATUS;
-    s_apb_pstrb = 4'h0;
     first_read = line_burst(1'b0, 1, line, 0);
-    agents[1].queue_burst(first_read);
-    @(negedge clk);
-    s_apb_penable = 1'b1;
-    do @(posedge clk); while (!s_apb_pready);
-    value = s_apb_prdata;
-    error = s_apb_pslverr;
-    @(negedge clk);
-    s_apb_psel = 1'b0;
-    s_apb_penable = 1'b0;
+    reset_with_read(PM_REG_STATUS, 1, first_read, value, error);
     if (value != 0 || error) begin
       errors++;
       $display("ERROR first access after reset %s: PM_STATUS %08h PSLVERR %0d", what, value, error);
