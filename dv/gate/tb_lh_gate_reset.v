@@ -267,15 +267,36 @@ module tb_lh_gate_reset;
     forever #1.5625 clk = ~clk;
   end
 
+  wire control_active = irq | pready | pslverr | (|awready) | (|wready) | (|bvalid) | (|arready) |
+      (|rvalid) | (|wdata_valid) | (|phy0_cmd0[3:0]) | (|phy0_cmd1[3:0]) | (|phy1_cmd0[3:0]) |
+      (|phy1_cmd1[3:0]);
+
   integer cycle;
   integer unknown_cycles;
   integer commands;
+  integer reset_errors;
 
   initial begin
     rst_n = 1'b0;
     unknown_cycles = 0;
     commands = 0;
-    repeat (RESET_CYCLES) @(posedge clk);
+    reset_errors = 0;
+
+    // The reset register of each unit is known after the first edge and the
+    // units are in reset after the second, so from then on every control
+    // output must be known and idle.
+    repeat (2) @(posedge clk);
+    for (cycle = 2; cycle < RESET_CYCLES; cycle = cycle + 1) begin
+      @(negedge clk);
+      if (^control === 1'bx || control_active !== 1'b0) begin
+        if (reset_errors == 0) begin
+          $display("reset cycle %0d: control output unknown or active", cycle);
+          report_unknown;
+        end
+        reset_errors = reset_errors + 1;
+      end
+      @(posedge clk);
+    end
     #0.5 rst_n = 1'b1;
 
     // sampled mid-cycle, after every output has settled
@@ -292,9 +313,9 @@ module tb_lh_gate_reset;
     end
 
     $display(
-        "%0d reset cycles, %0d cycles checked, %0d with an unknown control output, %0d with a command",
-        RESET_CYCLES, CHECK_CYCLES, unknown_cycles, commands);
-    if (unknown_cycles == 0) $display("TEST PASSED");
+        "%0d reset cycles, %0d of them not idle, %0d cycles checked, %0d with an unknown control output, %0d with a command",
+        RESET_CYCLES, reset_errors, CHECK_CYCLES, unknown_cycles, commands);
+    if (unknown_cycles == 0 && reset_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
