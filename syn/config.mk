@@ -69,11 +69,17 @@ export NUM_CORES ?= 2
 export TMPDIR    ?= /tmp
 
 # layout (make pnr, reduced build)
+# The hold buffers of lh_phy's 642 PHY inputs (about 8,200 at the slow corner)
+# sit next to its pins, and at 40% the global router found that edge
+# congested, so lh_phy gets a larger die.
+ifeq ($(DESIGN_NAME),lh_phy)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
 # hold repair of the block-boundary inputs, see syn/pnr_hold.tcl
-export LH_MAX_BUFFER_PERCENT ?= 20
-export HOLD_SLACK_MARGIN     ?= 0
+export LH_MAX_BUFFER_PERCENT ?= 100
+export HOLD_SLACK_MARGIN     ?= 10
 export PRE_CTS_TCL           = $(LH_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(LH_ROOT)/syn/pnr_hold.tcl
