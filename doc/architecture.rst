@@ -884,9 +884,9 @@ gate_enable              out    4           enables of the four groups
 The command words on ``m_phy_cmd0`` and ``m_phy_cmd1`` come straight from the
 issue register, so cycle n of the PHY timing rules is the cycle in which the
 issue register holds the command. ``idle`` counts every WR and WRA from the
-issue register until its burst leaves on ``m_phy_wdata``, because the write
-queue frees an entry at its WR and an apply must not change WL under data in
-flight.
+issue register until its burst leaves on ``m_phy_wdata``, and every RD and RDA
+until ``lh_phy`` completes it, because the queues free an entry at its column
+command and an apply must not change WL or RL under a command in flight.
 
 lh_ref
 ~~~~~~
@@ -954,10 +954,13 @@ An early burst of the next read is only seen as the missing burst of that read
 in the cycle after the completion, so it is passed to ``lh_ecc`` as
 ``rd_phy_err_late`` and taken in the decoder's second stage. ``rd_block`` and
 ``phy_err_event`` rise one cycle later than a check at the pins would raise
-them. A write burst is read from the delay RAM in cycle n + WL - 2 and
-registered into the output. WL of 4 registers the encoder's burst and WL of 5
-goes through a hold register, because the RAM cannot return a slot in the
-cycle after its write.
+them. A write burst takes the WL of the cycle in which the encoder delivers it.
+It is written to the delay RAM slot that the time reaches in cycle n + WL - 2,
+read there and registered into the output, and its bit in the pending pipe
+drops out as it leaves. WL of 4 registers the encoder's burst and WL of 5 goes
+through a hold register, because the RAM cannot return a slot in the cycle
+after its write. The read tag pipe takes RL with the registered read issue, and
+the error recovery counts down from the RL of the last read or error.
 
 lh_ecc
 ~~~~~~
