@@ -294,6 +294,23 @@ module tb_lh_top;
     forever #5 clk = ~clk;
   end
 
+`ifndef LH_GATE
+  // The reset flops of lh_top hold a random value until the first edge, and
+  // the bound checkers take their output as the unit's reset, so they start
+  // low as they would be after one edge with rst_n low. The netlist's own
+  // start from X is the gate-level reset test's job.
+  for (genvar p = 0; p < 4; p++) begin : g_reset_port
+    initial dut.g_port[p].axi_rst_n_reg = 1'b0;
+    for (genvar l = 0; l < 2; l++) begin : g_reset_lane
+      initial dut.g_port[p].g_lane[l].map_rst_n_reg = 1'b0;
+    end
+  end
+  for (genvar s = 0; s < SUBCH; s++) begin : g_reset_sub
+    initial dut.g_sub[s].subch_rst_n_reg = 1'b0;
+  end
+  initial dut.csr_rst_n_reg = 1'b0;
+`endif
+
   // watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
