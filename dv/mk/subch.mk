@@ -41,3 +41,7 @@ $(eval $(call subch_mode,subch_mit_faw11,+mode=mit_faw_banks +banks=11 +seed=49)
 $(eval $(call subch_mode,subch_mit_faw16,+mode=mit_faw_banks +banks=16 +seed=50))
 $(eval $(call subch_mode,subch_age_order,+mode=age_order +seed=51))
 $(eval $(call subch_mode,subch_closed_writes,+mode=closed_writes +seed=52))
+$(BUILD)/subch_random/Vtb_lh_subch: dv/tb/tb_lh_subch_claim.sv
+$(eval $(call subch_mode,subch_idle_close_run,+mode=idle_close_run +seed=53))
+$(eval $(call subch_mode,subch_slow_timing,+mode=slow_timing +seed=54))
+$(eval $(call subch_mode,subch_aged_pair,+mode=aged_pair +seed=55))

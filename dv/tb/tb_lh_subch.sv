@@ -1671,6 +1671,8 @@ module tb_lh_subch;
     end
   endtask
 
+  `include "dv/tb/tb_lh_subch_claim.sv"
+
   // configuration of the test configuration's register reset values
   task automatic config_defaults();
     cfg_t_rcd = 8'd5;
@@ -1815,6 +1817,39 @@ module tb_lh_subch;
         // about six times a passing run, so a stalled activate stream ends inside the mutant time-out
         watchdog_limit = 40000;
       end
+      "idle_close_run": begin
+        cfg_page_idle_close = 16'd1;
+        cfg_rank_run = 8'd1;
+        watchdog_limit = 80000;
+      end
+      "slow_timing": begin
+        cfg_t_rcd = 8'd100;
+        cfg_t_rp = 8'd100;
+        cfg_t_ras = 8'd100;
+        cfg_t_rc = 8'd100;
+        cfg_t_rrd_s = 8'd100;
+        cfg_t_rrd_l = 8'd100;
+        cfg_t_ccd_s = 8'd100;
+        cfg_t_ccd_l = 8'd100;
+        cfg_t_faw = 8'd100;
+        cfg_t_wtr_s = 8'd100;
+        cfg_t_wtr_l = 8'd100;
+        cfg_t_rtw = 8'd100;
+        cfg_t_rtp = 8'd100;
+        cfg_t_wr = 8'd100;
+        cfg_t_rank = 8'd100;
+        watchdog_limit = 80000;
+      end
+      "aged_pair": begin
+        cfg_age_cap = 16'd32;
+        cfg_t_rcd = 8'd40;
+        cfg_page_idle_close = 16'd2000;
+        cfg_page_policy = 2'd1;
+        cfg_port_cap_wr = 6'd24;
+        if ($value$plusargs("rank_run=%d", knob)) cfg_rank_run = 8'(knob);
+        if ($value$plusargs("rcd=%d", knob)) cfg_t_rcd = 8'(knob);
+        watchdog_limit = 80000;
+      end
       default: ;
     endcase
 
@@ -1851,6 +1886,9 @@ module tb_lh_subch;
       "ref_busy_rank": mode_ref_busy_rank();
       "age_order": mode_age_order();
       "closed_writes": mode_closed_writes();
+      "idle_close_run": mode_idle_close_run();
+      "slow_timing": mode_slow_timing();
+      "aged_pair": mode_aged_pair();
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
