@@ -91,7 +91,8 @@ module lh_mit_env (
   wire                       row_mit;
   wire [                1:0] row_port;
   wire                       pm_take;
-  wire [          BANKS-1:0] closing;
+  wire [          BANKS-1:0] closing_rd;
+  wire [          BANKS-1:0] closing_wr;
   wire [                0:0] rank_closing;
   wire [          BANKS-1:0] act_allowed;
   wire [          BANKS-1:0] keep_open;
@@ -162,7 +163,7 @@ module lh_mit_env (
   // column pick, registered like the scheduler's cmd1
   wire col_read = !col_kind[1];
   wire col_auto = col_kind[0];
-  wire [BANKS-1:0] col_allowed = (col_read ? rd_ok : wr_ok) & ~closing & ~bank_busy;
+  wire [BANKS-1:0] col_allowed = (col_read ? rd_ok & ~closing_rd : wr_ok & ~closing_wr) & ~bank_busy;
   reg [`LH_CMD_W-1:0] col_cmd;
 
   always @* begin
@@ -195,6 +196,9 @@ module lh_mit_env (
       .wq_aged(wq_aged),
       .wq_bank(wq_bank),
       .wq_read(wq_read),
+      .rq_free({`LH_RQ_DEPTH{1'b1}}),
+      .wq_wdep({`LH_WQ_DEPTH{1'b0}}),
+      .merge_line_free(1'b1),
       .rq_insert(rq_insert),
       .rq_insert_hit(rq_insert_hit),
       .rq_insert_bank(rq_insert_bank),
@@ -231,12 +235,16 @@ module lh_mit_env (
       .ref_sb(1'b0),
       .ref_sb_bank(2'd0),
       .cmd0(cmd0_reg),
+      .cmd0_mit(cmd0_mit_reg),
       .cmd1(cmd1_reg),
       .row_cmd(row_cmd),
       .row_mit(row_mit),
       .row_port(row_port),
       .pm_take(pm_take),
-      .closing(closing),
+      .closing_rd(closing_rd),
+      .closing_wr(closing_wr),
+      .hold_rd(),
+      .hold_wr(),
       .rank_closing(rank_closing),
       .act_allowed(act_allowed),
       .keep_open(keep_open),

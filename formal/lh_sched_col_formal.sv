@@ -29,7 +29,9 @@ module lh_sched_col_formal (
     input wire [                    1:0] rq_rank_waiting_in,
     input wire [                    1:0] wq_rank_waiting_in,
     input wire [`LH_RANKS*`LH_BANKS-1:0] keep_open_in,
-    input wire [`LH_RANKS*`LH_BANKS-1:0] predict_open_in
+    input wire [`LH_RANKS*`LH_BANKS-1:0] predict_open_in,
+    input wire [`LH_RANKS*`LH_BANKS-1:0] hold_rd_in,
+    input wire [`LH_RANKS*`LH_BANKS-1:0] hold_wr_in
 );
 
   localparam BANKS = `LH_RANKS * `LH_BANKS;
@@ -110,6 +112,8 @@ module lh_sched_col_formal (
       .wq_rank_waiting(wq_rank_waiting_in),
       .keep_open(keep_open_in),
       .predict_open(predict_open_in),
+      .hold_rd(hold_rd_in),
+      .hold_wr(hold_wr_in),
       .col_cmd(col_cmd),
       .col_tag(col_tag),
       .rq_take(rq_take),

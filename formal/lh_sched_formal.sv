@@ -82,7 +82,7 @@ module lh_sched_formal (
   // starvation bound of a read
   localparam S = 5 * T_RC + T_RCD + T_WR + T_RTP + T_RTW + T_WTR_L + T_RANK + T_FAW + T_CCD_L +
       2 * RANK_RUN + 34;
-  localparam Q = AGE_CAP + ENTRIES * (AGED_ROW_CAS + 2) * S;
+  localparam Q = AGE_CAP + ENTRIES * (AGED_ROW_CAS + 3) * S;
   localparam A = (HOLD_SLOTS + 1) * (INS_AGE_CAP + Q);
   localparam X = T_CSL + T_CPDED + T_XS + T_XS_DLL + T_XP;
   localparam R_SB = 4 * (T_RFCSB + T_RP + T_RAS);

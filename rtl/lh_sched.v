@@ -216,7 +216,10 @@ module lh_sched #(
   wire rq_insert_hit = rd_insert ? port_offer_hit[rd_insert_port] : offer_hit[`LH_PORTS];
 
   // column readiness with the closing bits
-  wire [BANKS-1:0] closing;
+  wire [BANKS-1:0] closing_rd;
+  wire [BANKS-1:0] closing_wr;
+  wire [BANKS-1:0] hold_rd;
+  wire [BANKS-1:0] hold_wr;
   wire [RANKS-1:0] rank_closing;
   wire [BANKS-1:0] demand_act_allowed = act_allowed & ~bank_hold;
   wire [BANKS-1:0] rank_closing_bank;
@@ -243,9 +246,9 @@ module lh_sched #(
   endgenerate
 
   // mitigation keeps demand column commands off its banks
-  assign rd_allowed = rd_ok & ~closing & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank &
+  assign rd_allowed = rd_ok & ~closing_rd & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank &
       ~rank_cas_block_bank & {BANKS{~rd_block}};
-  assign wr_allowed = wr_ok & ~closing & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank & ~rank_cas_block_bank;
+  assign wr_allowed = wr_ok & ~closing_wr & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank & ~rank_cas_block_bank;
 
   // a rank in power-down, self-refresh or an exit delay takes no row command but its power command
   wire [BANKS-1:0] row_act_ok = act_ok & ~rank_block_bank;
@@ -284,6 +287,7 @@ module lh_sched #(
   wire [`LH_RQ_DEPTH-1:0] rq_hit;
   wire [`LH_RQ_DEPTH-1:0] rq_aged;
   wire [`LH_RQ_DEPTH*BANK_IDX_W-1:0] rq_bank;
+  wire [`LH_RQ_DEPTH-1:0] rq_free;
   wire rq_eligible_any;
   wire rq_aged_any;
   wire [`LH_RQ_IDX_W:0] rq_act_hits;
@@ -324,6 +328,7 @@ module lh_sched #(
       .entry_hit(rq_hit),
       .entry_aged(rq_aged),
       .entry_bank(rq_bank),
+      .entry_free(rq_free),
       .rank_waiting(rq_rank_waiting),
       .act_row_hits(rq_act_hits),
       .eligible_any(rq_eligible_any),
@@ -351,6 +356,8 @@ module lh_sched #(
   wire [`LH_WQ_DEPTH-1:0] wq_aged;
   wire [`LH_WQ_DEPTH*BANK_IDX_W-1:0] wq_bank;
   wire [`LH_WQ_DEPTH-1:0] wq_read;
+  wire [`LH_WQ_DEPTH-1:0] wq_wdep;
+  wire merge_line_free;
   wire wq_eligible_any;
   wire wq_urgent_any;
   wire wq_aged_any;
@@ -409,6 +416,8 @@ module lh_sched #(
       .entry_aged(wq_aged),
       .entry_bank(wq_bank),
       .entry_read(wq_read),
+      .entry_wdep(wq_wdep),
+      .merge_line_free(merge_line_free),
       .rank_waiting(wq_rank_waiting),
       .insert_row_hit(wq_insert_hit),
       .act_row_hits(wq_act_hits),
@@ -456,6 +465,9 @@ module lh_sched #(
       .wq_aged(wq_aged),
       .wq_bank(wq_bank),
       .wq_read(wq_read),
+      .rq_free(rq_free),
+      .wq_wdep(wq_wdep),
+      .merge_line_free(merge_line_free),
       .rq_insert(rq_insert),
       .rq_insert_hit(rq_insert_hit),
       .rq_insert_bank(rq_insert_req[`LH_RQ_ADDR+`LH_A_BANK+:BANK_IDX_W]),
@@ -492,12 +504,16 @@ module lh_sched #(
       .ref_sb(ref_sb),
       .ref_sb_bank(ref_sb_bank),
       .cmd0(cmd0_reg),
+      .cmd0_mit(cmd0_mit_reg),
       .cmd1(cmd1_reg),
       .row_cmd(row_cmd),
       .row_mit(row_mit),
       .row_port(row_port),
       .pm_take(pm_take),
-      .closing(closing),
+      .closing_rd(closing_rd),
+      .closing_wr(closing_wr),
+      .hold_rd(hold_rd),
+      .hold_wr(hold_wr),
       .rank_closing(rank_closing),
       .act_allowed(act_allowed),
       .keep_open(keep_open),
@@ -537,6 +553,8 @@ module lh_sched #(
       .wq_rank_waiting(wq_rank_waiting),
       .keep_open(keep_open),
       .predict_open(predict_open),
+      .hold_rd(hold_rd),
+      .hold_wr(hold_wr),
       .col_cmd(col_cmd),
       .col_tag(col_tag),
       .rq_take(rq_take),

@@ -35,6 +35,8 @@ module lh_sched_col #(
     input  wire [1:0]                wq_rank_waiting,
     input  wire [BANKS-1:0]          keep_open,
     input  wire [BANKS-1:0]          predict_open,
+    input  wire [BANKS-1:0]          hold_rd,
+    input  wire [BANKS-1:0]          hold_wr,
     output reg  [`LH_CMD_W-1:0]      col_cmd,
     output reg  [`LH_RT_W-1:0]       col_tag,
     output wire                      rq_take,
@@ -115,6 +117,10 @@ module lh_sched_col #(
   reg [BANK_IDX_W-1:0] bank;
   reg auto_close;
 
+  // a row claimed for the other kind is never auto-precharged
+  wire [BANKS-1:0] hold_vec = pick_write ? hold_wr : hold_rd;
+  wire [BANKS-1:0] keep_vec = keep_open | hold_vec;
+
   always @* begin
     addr = pick_write ? wr_addr : (pick_merge ? merge_addr : rq_addr);
     bank = addr[`LH_A_BANK+:BANK_IDX_W];
@@ -122,8 +128,8 @@ module lh_sched_col #(
     // merge reads leave the row open for their own write
     case (cfg_page_policy)
       POLICY_OPEN: auto_close = 1'b0;
-      POLICY_CLOSED: auto_close = ~pick_merge;
-      default: auto_close = ~pick_merge & ~keep_open[bank] & ~predict_open[bank];
+      POLICY_CLOSED: auto_close = ~pick_merge & ~hold_vec[bank];
+      default: auto_close = ~pick_merge & ~keep_vec[bank] & ~predict_open[bank];
     endcase
 
     col_cmd = {`LH_CMD_W{1'b0}};

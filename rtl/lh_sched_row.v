@@ -22,6 +22,9 @@ module lh_sched_row #(
     input  wire [WQ_DEPTH-1:0]            wq_aged,
     input  wire [WQ_DEPTH*BANK_IDX_W-1:0] wq_bank,
     input  wire [WQ_DEPTH-1:0]            wq_read,
+    input  wire [RQ_DEPTH-1:0]            rq_free,
+    input  wire [WQ_DEPTH-1:0]            wq_wdep,
+    input  wire                           merge_line_free,
     input  wire                           rq_insert,
     input  wire                           rq_insert_hit,
     input  wire [BANK_IDX_W-1:0]          rq_insert_bank,
@@ -58,12 +61,16 @@ module lh_sched_row #(
     input  wire [RANKS-1:0]               ref_sb,
     input  wire [RANKS*2-1:0]             ref_sb_bank,
     input  wire [`LH_CMD_W-1:0]           cmd0,
+    input  wire                           cmd0_mit,
     input  wire [`LH_CMD_W-1:0]           cmd1,
     output reg  [`LH_CMD_W-1:0]           row_cmd,
     output reg                            row_mit,
     output reg  [1:0]                     row_port,
     output reg                            pm_take,
-    output wire [BANKS-1:0]               closing,
+    output wire [BANKS-1:0]               closing_rd,
+    output wire [BANKS-1:0]               closing_wr,
+    output wire [BANKS-1:0]               hold_rd,
+    output wire [BANKS-1:0]               hold_wr,
     output wire [RANKS-1:0]               rank_closing,
     output wire [BANKS-1:0]               act_allowed,
     output wire [BANKS-1:0]               keep_open,
@@ -92,6 +99,7 @@ module lh_sched_row #(
   wire row_preab = (row_op == `LH_OP_PREAB);
   wire col_cas = (col_op == `LH_OP_RD) | (col_op == `LH_OP_RDA) | (col_op == `LH_OP_WR) | (col_op == `LH_OP_WRA);
   wire col_ap = (col_op == `LH_OP_RDA) | (col_op == `LH_OP_WRA);
+  wire col_write = (col_op == `LH_OP_WR) | (col_op == `LH_OP_WRA);
   wire cmd_fields_unused = ^{row_wide, col_wide, cmd0[`LH_C_COL+:`LH_COL_W], cmd0[`LH_C_PHASE+:3],
                              cmd1[`LH_C_ROW+:`LH_ROW_W], cmd1[`LH_C_COL+:`LH_COL_W], cmd1[`LH_C_PHASE+:3]};
 
@@ -120,6 +128,9 @@ module lh_sched_row #(
   wire [WQ_DEPTH-1:0] class_hit_wr = wq_hit & ~wq_read;
   wire [WQ_DEPTH-1:0] class_miss_wr = ~wq_hit & ~wq_read;
   wire [WQ_DEPTH-1:0] class_aged_miss_wr = ~wq_hit & wq_aged & ~wq_read;
+  wire [RQ_DEPTH-1:0] class_aged_free_rq = rq_hit & rq_aged & rq_free;
+  wire [WQ_DEPTH-1:0] class_aged_free_merge = wq_hit & wq_aged & wq_read & ~wq_wdep;
+  wire [WQ_DEPTH-1:0] class_aged_free_wr = wq_hit & wq_aged & ~wq_read & ~wq_wdep;
 
   // per-bank view of both queues, registered
   reg [BANKS-1:0] hit_rd_reg;
@@ -129,6 +140,9 @@ module lh_sched_row #(
   reg [BANKS-1:0] aged_miss_rd_reg;
   reg [BANKS-1:0] aged_miss_wr_reg;
   reg [BANKS-1:0] aged_hit_reg;
+  reg [BANKS-1:0] aged_free_rq_reg;
+  reg [BANKS-1:0] aged_free_merge_reg;
+  reg [BANKS-1:0] aged_free_wr_reg;
 
   reg [BANKS-1:0] hit_rd;
   reg [BANKS-1:0] hit_wr;
@@ -137,6 +151,9 @@ module lh_sched_row #(
   reg [BANKS-1:0] aged_miss_rd;
   reg [BANKS-1:0] aged_miss_wr;
   reg [BANKS-1:0] aged_hit;
+  reg [BANKS-1:0] aged_free_rq;
+  reg [BANKS-1:0] aged_free_merge;
+  reg [BANKS-1:0] aged_free_wr;
 
   always @* begin
     hit_rd = {BANKS{1'b0}};
@@ -146,11 +163,15 @@ module lh_sched_row #(
     aged_miss_rd = {BANKS{1'b0}};
     aged_miss_wr = {BANKS{1'b0}};
     aged_hit = {BANKS{1'b0}};
+    aged_free_rq = {BANKS{1'b0}};
+    aged_free_merge = {BANKS{1'b0}};
+    aged_free_wr = {BANKS{1'b0}};
     for (e = 0; e < RQ_DEPTH; e = e + 1) begin
       hit_rd = hit_rd | (rd_map[e] & {BANKS{class_hit_rd[e]}});
       miss_rd = miss_rd | (rd_map[e] & {BANKS{class_miss_rd[e]}});
       aged_miss_rd = aged_miss_rd | (rd_map[e] & {BANKS{class_aged_miss_rd[e]}});
       aged_hit = aged_hit | (rd_map[e] & {BANKS{class_aged_hit[e]}});
+      aged_free_rq = aged_free_rq | (rd_map[e] & {BANKS{class_aged_free_rq[e]}});
     end
     for (e = 0; e < WQ_DEPTH; e = e + 1) begin
       hit_rd = hit_rd | (wr_map[e] & {BANKS{class_hit_rd[RQ_DEPTH+e]}});
@@ -160,6 +181,8 @@ module lh_sched_row #(
       hit_wr = hit_wr | (wr_map[e] & {BANKS{class_hit_wr[e]}});
       miss_wr = miss_wr | (wr_map[e] & {BANKS{class_miss_wr[e]}});
       aged_miss_wr = aged_miss_wr | (wr_map[e] & {BANKS{class_aged_miss_wr[e]}});
+      aged_free_merge = aged_free_merge | (wr_map[e] & {BANKS{class_aged_free_merge[e]}});
+      aged_free_wr = aged_free_wr | (wr_map[e] & {BANKS{class_aged_free_wr[e]}});
     end
   end
 
@@ -172,6 +195,9 @@ module lh_sched_row #(
       aged_miss_rd_reg <= {BANKS{1'b0}};
       aged_miss_wr_reg <= {BANKS{1'b0}};
       aged_hit_reg <= {BANKS{1'b0}};
+      aged_free_rq_reg <= {BANKS{1'b0}};
+      aged_free_merge_reg <= {BANKS{1'b0}};
+      aged_free_wr_reg <= {BANKS{1'b0}};
     end else begin
       hit_rd_reg <= hit_rd;
       hit_wr_reg <= hit_wr;
@@ -180,6 +206,9 @@ module lh_sched_row #(
       aged_miss_rd_reg <= aged_miss_rd;
       aged_miss_wr_reg <= aged_miss_wr;
       aged_hit_reg <= aged_hit;
+      aged_free_rq_reg <= aged_free_rq;
+      aged_free_merge_reg <= aged_free_merge;
+      aged_free_wr_reg <= aged_free_wr;
     end
   end
 
@@ -229,6 +258,7 @@ module lh_sched_row #(
   reg [BANKS-1:0] row_to_bank;
   reg [BANKS-1:0] col_to_bank;
   reg [BANKS-1:0] aged_stop_reg;
+  reg [BANKS-1:0] claim_reg;
 
   always @* begin
     for (b = 0; b < BANKS; b = b + 1) begin
@@ -251,7 +281,7 @@ module lh_sched_row #(
           ~(write_mode ? hit_wr_reg[b] : hit_rd_reg[b]) &
           (~(write_mode ? hit_rd_reg[b] : hit_wr_reg[b]) | (write_mode ? miss_wr_reg[b] : miss_rd_reg[b]));
       want_close[b] = bank_open[b] & open_settled_reg[b] &
-          (conflict_close[b] | ref_close[b] | bank_busy[b] | idle_close[b] | rank_close[r]);
+          ((~claim_reg[b] & (conflict_close[b] | idle_close[b])) | ref_close[b] | bank_busy[b] | rank_close[r]);
       clear_close[b] = ~bank_open[b] | (row_pre & row_to_bank[b]) | (row_preab & row_rank == r[0]) |
           (col_ap & col_to_bank[b]);
     end
@@ -381,6 +411,51 @@ module lh_sched_row #(
       end
     end
   end
+
+  // row claims of demand activates
+  // A claim holds its row open for the entry that the ACT was picked for. The queue views trail
+  // the ACT, so every release that reads them waits for open_settled_reg, and a set wins over
+  // the clear of the ACT cycle, in which bank_open is still low.
+  reg act_write_reg;
+  reg [BANKS-1:0] claim_write_reg;
+  reg [BANKS-1:0] claim_next;
+  reg [BANKS-1:0] claim_set;
+  reg [BANKS-1:0] claim_cas;
+  reg [BANKS-1:0] claim_holder;
+  reg [BANKS-1:0] claim_aged_holder;
+  wire [BANKS-1:0] aged_free_rd_reg = aged_free_rq_reg | (aged_free_merge_reg & {BANKS{merge_line_free}});
+
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      claim_set[b] = row_act & row_to_bank[b] & ~cmd0_mit;
+      claim_cas[b] = col_cas & col_to_bank[b] & (col_write == claim_write_reg[b]);
+      claim_holder[b] = claim_write_reg[b] ? hit_wr_reg[b] : hit_rd_reg[b];
+      claim_aged_holder[b] = claim_write_reg[b] ? aged_free_wr_reg[b] : aged_free_rd_reg[b];
+      claim_next[b] = claim_set[b] |
+          (claim_reg[b] & ~clear_close[b] & ~claim_cas[b] &
+           ~(open_settled_reg[b] & (~claim_holder[b] | (aged_miss_reg[b] & ~claim_aged_holder[b]))));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      act_write_reg <= 1'b0;
+      claim_reg <= {BANKS{1'b0}};
+      claim_write_reg <= {BANKS{1'b0}};
+    end else begin
+      act_write_reg <= write_mode & wq_act_found;
+      claim_reg <= claim_next;
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (claim_set[b]) begin
+          claim_write_reg[b] <= act_write_reg;
+        end
+      end
+    end
+  end
+
+  wire [BANKS-1:0] claim_live = claim_reg & ~claim_cas;
+  wire [BANKS-1:0] claim_rd = claim_live & ~claim_write_reg;
+  wire [BANKS-1:0] claim_wr = claim_live & claim_write_reg;
 
   // row command choice
   // a bank with mitigation work is precharged without a closing bit, because bank_busy already
@@ -534,7 +609,10 @@ module lh_sched_row #(
     end
   endgenerate
 
-  assign closing = closing_reg | mit_close | aged_stop_reg;
+  assign closing_rd = closing_reg | mit_close | (aged_stop_reg & ~claim_rd);
+  assign closing_wr = closing_reg | mit_close | (aged_stop_reg & ~claim_wr);
+  assign hold_rd = claim_wr;
+  assign hold_wr = claim_rd;
   assign rank_closing = rank_closing_reg;
   assign act_allowed = act_ok & ~ref_block & {BANKS{run}};
   assign bank_work = work_reg;

@@ -41,6 +41,7 @@ module lh_sched_rq #(
     output wire [DEPTH-1:0]             entry_hit,
     output wire [DEPTH-1:0]             entry_aged,
     output wire [DEPTH*BANK_IDX_W-1:0]  entry_bank,
+    output wire [DEPTH-1:0]             entry_free,
     output wire [1:0]                   rank_waiting,
     output reg  [IDX_W:0]               act_row_hits,
     output wire                         eligible_any,
@@ -341,6 +342,7 @@ module lh_sched_rq #(
   assign entry_hit = hit_reg;
   assign entry_aged = aged_reg;
   assign entry_bank = bank_flat;
+  assign entry_free = ~wdep_reg & ~rdep_reg;
   reg [1:0] rank_hits;
 
   always @* begin

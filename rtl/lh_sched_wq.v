@@ -55,6 +55,8 @@ module lh_sched_wq #(
     output wire [DEPTH-1:0]                    entry_aged,
     output wire [DEPTH*BANK_IDX_W-1:0]         entry_bank,
     output wire [DEPTH-1:0]                    entry_read,
+    output wire [DEPTH-1:0]                    entry_wdep,
+    output wire                                merge_line_free,
     output wire [1:0]                          rank_waiting,
     output wire                                insert_row_hit,
     output reg  [IDX_W:0]                      act_row_hits,
@@ -667,6 +669,8 @@ module lh_sched_wq #(
   assign entry_aged = aged_reg;
   assign entry_bank = bank_flat;
   assign entry_read = partial_reg & ~merge_issued_reg;
+  assign entry_wdep = wdep_reg;
+  assign merge_line_free = ~&line_busy_reg;
   reg [1:0] rank_hits;
 
   always @* begin

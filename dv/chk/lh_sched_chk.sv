@@ -19,7 +19,8 @@ module lh_sched_chk #(
     input logic [`LH_CMD_W-1:0]       cmd1,
     input logic [BANKS-1:0]           bank_open,
     input logic [BANKS*`LH_ROW_W-1:0] bank_row,
-    input logic [BANKS-1:0]           closing,
+    input logic [BANKS-1:0]           closing_rd,
+    input logic [BANKS-1:0]           closing_wr,
     input logic [RANKS-1:0]           rank_closing,
     input logic                       merge_valid,
     input logic [`LH_WQ_IDX_W-1:0]    merge_slot,
@@ -64,7 +65,28 @@ module lh_sched_chk #(
     input logic [WQ-1:0]              wq_scrub,
     input logic                       scrub_rd_ready,
     input logic                       scrub_wr_ready,
-    input logic                       scrub_wr_drop
+    input logic                       scrub_wr_drop,
+    // row claims
+    input logic                       cmd0_mit,
+    input logic                       write_mode,
+    input logic                       wq_act_found,
+    input logic [BANKS-1:0]           bank_busy,
+    input logic [RANKS-1:0]           rank_close,
+    input logic [RANKS-1:0]           ref_urgent,
+    input logic [RANKS-1:0]           ref_sb,
+    input logic [RANKS*2-1:0]         ref_sb_bank,
+    input logic [BANKS-1:0]           open_settled,
+    input logic [BANKS-1:0]           closing_reg,
+    input logic [BANKS-1:0]           aged_stop,
+    input logic [BANKS-1:0]           hit_rd_view,
+    input logic [BANKS-1:0]           hit_wr_view,
+    input logic [BANKS-1:0]           aged_miss_view,
+    input logic [BANKS-1:0]           claim,
+    input logic [RQ-1:0]              rq_hit,
+    input logic [RQ-1:0]              rq_aged,
+    input logic [RQ-1:0]              rq_rdep,
+    input logic [WQ-1:0]              wq_hit,
+    input logic [WQ-1:0]              wq_aged
 );
 
   // issue-register decode
@@ -125,9 +147,13 @@ module lh_sched_chk #(
 
   // closing bits as seen by the pick one cycle earlier
   logic [BANKS-1:0] closing_q;
+  logic [BANKS-1:0] closing_rd_q;
+  logic [BANKS-1:0] closing_wr_q;
   logic [RANKS-1:0] rank_closing_q;
   always @(posedge clk) begin
-    closing_q <= closing;
+    closing_q <= closing_rd | closing_wr;
+    closing_rd_q <= closing_rd;
+    closing_wr_q <= closing_wr;
     rank_closing_q <= rank_closing;
   end
 
@@ -136,9 +162,145 @@ module lh_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    (row_op == `LH_OP_PREAB) |-> rank_closing_q[row_rank])
   else $error("lh_sched_chk: PREAB without a rank closing bit");
+  wire col_write = (col_op == `LH_OP_WR) || (col_op == `LH_OP_WRA);
+  wire col_ap = (col_op == `LH_OP_RDA) || (col_op == `LH_OP_WRA);
+  a_claim_cas :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   col_cas |-> !closing_q[col_bank] && !rank_closing_q[col_rank])
-  else $error("lh_sched_chk: CAS to a closing bank");
+                   col_cas |-> !(col_write ? closing_wr_q[col_bank] : closing_rd_q[col_bank]) &&
+                   !rank_closing_q[col_rank])
+  else $error("lh_sched_chk: CAS to a bank closing for its kind");
+
+  // row claim model
+  // The queue views of aged free entries are rebuilt here from the entry arrays, one cycle
+  // late like the row picker's, and the claim follows the rule from the issue registers.
+  localparam int BankIdxW = ((RANKS > 1) ? 1 : 0) + `LH_BG_BITS + 2;
+  logic [BANKS-1:0] view_free_rd;
+  logic [BANKS-1:0] view_free_merge;
+  logic [BANKS-1:0] view_free_wr;
+  logic [BANKS-1:0] view_free_rd_q;
+  logic [BANKS-1:0] view_free_merge_q;
+  logic [BANKS-1:0] view_free_wr_q;
+  logic [BANKS-1:0] model_claim;
+  logic [BANKS-1:0] model_write;
+  logic [BANKS-1:0] model_live;
+  logic [BANKS-1:0] model_aged_holder;
+  logic [BANKS-1:0] forced;
+  logic act_write_q;
+
+  always_comb begin
+    view_free_rd = '0;
+    view_free_merge = '0;
+    view_free_wr = '0;
+    for (int i = 0; i < RQ; i++)
+      if (rq_valid[i] && rq_hit[i] && rq_aged[i] && !rq_wdep[i] && !rq_rdep[i])
+        view_free_rd[rq_addr[i][`LH_A_BANK+:BankIdxW]] = 1'b1;
+    for (int i = 0; i < WQ; i++)
+      if (wq_valid[i] && !wq_drop[i] && wq_hit[i] && wq_aged[i] && !wq_wdep[i]) begin
+        if (wq_partial[i] && !wq_merge_issued[i]) view_free_merge[wq_addr[i][`LH_A_BANK+:BankIdxW]] = 1'b1;
+        else view_free_wr[wq_addr[i][`LH_A_BANK+:BankIdxW]] = 1'b1;
+      end
+    for (int b = 0; b < BANKS; b++) begin
+      int r;
+      r = b / `LH_BANKS;
+      model_live[b] = model_claim[b] && !(col_cas && col_bank == b && col_write == model_write[b]);
+      model_aged_holder[b] = model_write[b] ? view_free_wr_q[b] :
+          (view_free_rd_q[b] || (view_free_merge_q[b] && !(&line_busy)));
+      forced[b] = bank_busy[b] || rank_close[r] ||
+          (ref_sb[r] && (b % 4) == int'(ref_sb_bank[r*2+:2]));
+    end
+  end
+
+  always @(posedge clk) begin
+    view_free_rd_q <= view_free_rd;
+    view_free_merge_q <= view_free_merge;
+    view_free_wr_q <= view_free_wr;
+    act_write_q <= write_mode && wq_act_found;
+    if (!rst_n) begin
+      model_claim <= '0;
+      model_write <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        logic holder;
+        logic ends;
+        holder = model_write[b] ? hit_wr_view[b] : hit_rd_view[b];
+        ends = !bank_open[b] || (row_op == `LH_OP_PRE && row_bank == b) ||
+            (row_op == `LH_OP_PREAB && row_rank == b / `LH_BANKS) || (col_ap && col_bank == b) ||
+            !model_live[b] ||
+            (open_settled[b] && (!holder || (aged_miss_view[b] && !model_aged_holder[b])));
+        if (row_op == `LH_OP_ACT && row_bank == b && !cmd0_mit) begin
+          model_claim[b] <= 1'b1;
+          model_write[b] <= act_write_q;
+        end else if (ends) begin
+          model_claim[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_claim_match :
+  assert property (@(posedge clk) disable iff (!rst_n) claim == model_claim)
+  else $error("lh_sched_chk: row claims %h, model %h", claim, model_claim);
+
+  // a claimed row is closed only by refresh, mitigation or power entry
+  logic [BANKS-1:0] model_claim_q;
+  logic [BANKS-1:0] model_live_q;
+  logic [BANKS-1:0] model_write_q;
+  logic [BANKS-1:0] forced_q;
+  logic [BANKS-1:0] closing_reg_q;
+  logic [RANKS-1:0] rank_forced_q;
+  logic [RANKS-1:0] rank_forced_qq;
+  always @(posedge clk) begin
+    model_claim_q <= model_claim;
+    model_live_q <= model_live;
+    model_write_q <= model_write;
+    forced_q <= forced;
+    closing_reg_q <= closing_reg;
+    rank_forced_q <= ref_urgent | rank_close;
+    rank_forced_qq <= rank_forced_q;
+  end
+
+  a_claim_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (closing_reg & ~closing_reg_q & model_claim_q & ~forced_q) == '0)
+  else $error("lh_sched_chk: claimed banks %h closed without refresh, mitigation or power entry",
+              closing_reg & ~closing_reg_q & model_claim_q & ~forced_q);
+
+  a_claim_preab :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (row_op == `LH_OP_PREAB && ((model_claim_q >> (row_rank * `LH_BANKS)) & {`LH_BANKS{1'b1}}) != 0) |->
+                   (rank_forced_q[row_rank] || rank_forced_qq[row_rank]))
+  else $error("lh_sched_chk: PREAB of rank %0d with a claimed bank", row_rank);
+
+  a_claim_ap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(col_ap && model_live_q[col_bank] && model_write_q[col_bank] != col_write))
+  else $error("lh_sched_chk: auto-precharge of the other kind to claimed bank %0d", col_bank);
+
+  // claim cover points
+  logic [BANKS-1:0] aged_opener;
+  always @(posedge clk) begin
+    if (!rst_n) aged_opener <= '0;
+    else
+      for (int b = 0; b < BANKS; b++)
+        if (row_op == `LH_OP_ACT && row_bank == b) aged_opener[b] <= 1'b0;
+        else if (model_claim[b] && open_settled[b] && aged_miss_view[b] && model_aged_holder[b])
+          aged_opener[b] <= 1'b1;
+  end
+
+  cp_claim_cap_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) |(model_live & aged_stop));
+  cp_claim_aged_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  |(model_live & open_settled & bank_open & aged_miss_view & ~model_aged_holder &
+                    ((model_write & hit_wr_view) | (~model_write & hit_rd_view))));
+  cp_claim_merge_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (&line_busy) && |(model_live & ~model_write & open_settled & bank_open & aged_miss_view &
+                                    view_free_merge_q & ~view_free_rd_q));
+  cp_claim_aged_opener_cas :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  col_cas && model_claim[col_bank] && aged_opener[col_bank] &&
+                  col_write == model_write[col_bank] && aged_stop[col_bank]);
 
   // a CAS goes to an open bank holding its row
   logic [`LH_ROW_W-1:0] cas_row;
@@ -270,7 +432,8 @@ bind lh_sched lh_sched_chk u_lh_sched_chk (
     .cmd1(cmd1),
     .bank_open(bank_open),
     .bank_row(bank_row),
-    .closing(closing),
+    .closing_rd(closing_rd),
+    .closing_wr(closing_wr),
     .rank_closing(rank_closing),
     .merge_valid(merge_valid),
     .merge_slot(merge_slot),
@@ -314,5 +477,25 @@ bind lh_sched lh_sched_chk u_lh_sched_chk (
     .wq_scrub(u_wq.scrub_reg),
     .scrub_rd_ready(scrub_rd_ready),
     .scrub_wr_ready(scrub_wr_ready),
-    .scrub_wr_drop(scrub_wr_drop)
+    .scrub_wr_drop(scrub_wr_drop),
+    .cmd0_mit(cmd0_mit_reg),
+    .write_mode(write_mode),
+    .wq_act_found(wq_act_found),
+    .bank_busy(bank_busy),
+    .rank_close(rank_close),
+    .ref_urgent(ref_urgent),
+    .ref_sb(ref_sb),
+    .ref_sb_bank(ref_sb_bank),
+    .open_settled(u_row.open_settled_reg),
+    .closing_reg(u_row.closing_reg),
+    .aged_stop(u_row.aged_stop_reg),
+    .hit_rd_view(u_row.hit_rd_reg),
+    .hit_wr_view(u_row.hit_wr_reg),
+    .aged_miss_view(u_row.aged_miss_rd_reg | u_row.aged_miss_wr_reg),
+    .claim(u_row.claim_reg),
+    .rq_hit(u_rq.hit_reg),
+    .rq_aged(u_rq.aged_reg),
+    .rq_rdep(u_rq.rdep_reg),
+    .wq_hit(u_wq.hit_reg),
+    .wq_aged(u_wq.aged_reg)
 );

@@ -262,7 +262,7 @@ bind lh_subch lh_subch_cover #(
     .pre_ready(u_bank.pre_ready),
     .rd_ok(u_sched.rd_ok),
     .wr_ok(u_sched.wr_ok),
-    .closing(u_sched.closing),
+    .closing(u_sched.closing_rd | u_sched.closing_wr),
     .rq_full(u_sched.rq_full),
     .wq_full(u_sched.wq_full),
     .wq_count(u_sched.u_wq.count),
