@@ -405,13 +405,58 @@ expired is closed unless hits of the current mode are queued, or hits of the
 other mode are queued and no miss of the current mode waits for the bank. The
 open-page policy never closes on the idle timer.
 
+A demand ACT claims its row until the column command it was picked for (the
+rule is given in the interface specification, Quality of service). The claim
+masks the idle close and both conflict closes of the bank, and it splits the
+``AGED_ROW_CAS`` stop by kind, so that the claimed kind can still issue. The
+refresh, mitigation and power closes are not masked. The state is kept in the
+row picker:
+
+=========================  =======  ==============================================
+register                   width    content
+=========================  =======  ==============================================
+``act_write_reg``          1        the row pick of the last cycle was a write ACT
+                                    (write mode and a write queue ACT candidate)
+``claim_reg``              BANKS    the bank's open row is claimed
+``claim_write_reg``        BANKS    the claim is for writes
+``aged_free_rq_reg``       BANKS    view: aged read hit that waits on no entry
+``aged_free_merge_reg``    BANKS    view: aged merge read hit that waits on no
+                                    write
+``aged_free_wr_reg``       BANKS    view: aged write hit that waits on no write
+=========================  =======  ==============================================
+
+``claim_reg`` is set from ``cmd0`` when it holds an ACT with ``cmd0_mit`` low,
+which is the cycle after the pick. The set wins over the clear of that cycle,
+because ``bank_open`` is still low then. It is cleared by the close of the
+bank, by a column command of its kind in ``cmd1``, and, once
+``open_settled_reg`` is set, when the read or write hit view of its kind is
+empty or when an aged miss waits and no aged free holder of its kind is queued.
+The aged holder of a read claim is ``aged_free_rq_reg``, or
+``aged_free_merge_reg`` while a merge line is free, and that of a write claim
+is ``aged_free_wr_reg``. The views lag the entries by one cycle, and the
+entries see the new row one cycle after the ACT, so a release that read them
+earlier would drop the claim of every aged opener at once.
+
+The column side reads two closing vectors. ``closing_rd`` and ``closing_wr``
+are the closing bits and mitigation closes of the bank, with the
+``AGED_ROW_CAS`` stop left out for the kind of a live claim (a claim without
+a column command of its kind in ``cmd1``). The read queue and merge reads use
+``closing_rd``, and writes use ``closing_wr``. ``lh_sched_col`` receives
+``hold_rd`` (live write claims) and ``hold_wr`` (live read claims) and selects
+one by the kind of the pick, before the bank lookup. A bank whose hold bit is
+set takes no auto-precharge, under the closed policy as well. Every claim
+term is formed from registers and the ``cmd1`` decode, and the ACT kind is
+taken from the write queue's ACT found bit, so no logic is added between
+``ref_urgent`` and the read queue's ACT pick. The claim costs 321 flops per
+subchannel in the full build and 41 in the reduced build.
+
 The closing logic reads a registered per-bank view of both queues. The bank
 of every entry is decoded once into a one-hot vector, and each view bit is the
-OR over the entries of that bank of one entry class. Seven classes are kept:
+OR over the entries of that bank of one entry class. Ten classes are kept:
 read hits, read misses, aged read misses, write hits, write misses, aged
-write misses and aged hits of either kind, where a partial write that waits
-for its merge read counts as a read. Queued work of a bank is the OR of the
-first four.
+write misses, aged hits of either kind and the three aged free hits of the
+claim, where a partial write that waits for its merge read counts as a read.
+Queued work of a bank is the OR of the first four.
 
 After a CAS the bank is kept open when another hit to its row is queued. The
 row picker keeps a count of queued hits per bank, driven by the issue

@@ -334,9 +334,8 @@ this release (see the known issues of the README).
        miss waits at the same bank, so the two aged misses take the bank in
        turn.
      - starvation
-     - The oldest aged miss of a bank owns it until its column command.
-       Not built.
-     - none in this release
+     - Built as the row claim instead of ownership (see C3).
+     - ``subch_aged_pair``
    * - M5
      - An aged write forces write mode for one command, so a port that
        writes one bank row after row pays a bus turn for every write.
@@ -404,3 +403,76 @@ this release (see the known issues of the README).
        W fills only described lines (WREADY waits for AW). The earlier RTL
        already held WREADY until AW.
      - ``lh_axi_bursts``, ``lh_axi_wdb_stall``
+
+Row claim
+---------
+
+Rows were closed before the column command they were opened for, and the
+rows C1 to C3 below record the cases. The fix is the row claim of the
+interface specification (Quality of service). Its plan was then read by a
+reviewer who had no part in it, and that reading found C4 to C6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - C1
+     - Adaptive policy, ``PAGE.IDLE_CLOSE`` 1 and ``RANK_RUN`` 1. Once aged
+       reads and aged writes both wait, the mode changes every few cycles,
+       and the idle close shuts a row that still has hits of the other mode
+       whenever a miss of the current mode waits at its bank. A row opened
+       for one mode is closed in the other mode's run, and the two modes
+       take each bank in turn.
+     - livelock
+     - A claimed row is not closed by the idle timer or by a miss of either
+       mode.
+     - ``subch_idle_close_run``
+   * - C2
+     - Every bank and bus timing register at 100. A run of 16 cycles is
+       shorter than the 100 cycles from ACT to column command, so the same
+       alternation as in C1 closes every row before its column command.
+     - livelock
+     - As C1.
+     - ``subch_slow_timing``
+   * - C3
+     - An aged read and an aged write miss wait at one bank while hits of
+       the other kind stream to each of their rows. The open row reaches
+       the ``AGED_ROW_CAS`` limit before the column command it was opened
+       for, and it is closed for the other aged miss.
+     - starvation
+     - While a row is claimed, the limit stops only the other kind, and no
+       close acts on it until the claim ends.
+     - ``subch_aged_pair``
+   * - C4
+     - The release of a claim by a waiting aged miss read the queue views
+       in the first cycle of the claim, when the opener still counted as a
+       miss and no entry hit the new row. Every claim whose opener was aged
+       ended at once, which left C3 in place.
+     - livelock
+     - Every release that reads the queue views waits for
+       ``open_settled_reg``, the first cycle in which a close can be
+       decided.
+     - ``subch_aged_pair``, ``a_claim_match``, cover point
+       ``cp_claim_aged_opener_cas``
+   * - C5
+     - A refresh at its bound or a mitigation close shuts a claimed row
+       after it has taken its ``AGED_ROW_CAS`` run of the other kind. The
+       reopened row can take that run again before the opener's column
+       command, and no term of the starvation bound pays for the second
+       run.
+     - bound derivation
+     - A claim token that survives the forced close (P2), or a separate
+       term in W for each forced close. Not built.
+     - none in this release
+   * - C6
+     - The flop cost of the claim was counted for four per-bank registers
+       instead of five.
+     - cost
+     - 321 flops per subchannel in the full build and 41 in the reduced
+       build.
+     - none needed

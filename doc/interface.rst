@@ -381,12 +381,34 @@ and are granted in round robin, whatever their class.
 A miss past ``AGE_CAP`` must not wait behind row hits without limit, because
 aged hits of either queue would otherwise keep its bank open. Once an aged miss
 of either queue waits at a bank, the open row of that bank takes at most 16
-further column commands (``AGED_ROW_CAS`` in the row picker) and one more that
-was picked when the limit was reached. The bank then takes no column command
-until it is closed, and it is closed in the mode (read or write) of a waiting
-aged miss, so the next ACT of the bank goes to the oldest aged miss of that
-queue. While no miss at the bank is past ``AGE_CAP``, this rule does not act
-and open rows are kept for their hits as before.
+further column commands (``AGED_ROW_CAS`` in the row picker), one more that
+was picked when the limit was reached and, if the row is still claimed (see
+below), the column command that ends the claim. The bank then takes no column
+command until it is closed, and it is closed in the mode (read or write) of a
+waiting aged miss, so the next ACT of the bank goes to the oldest aged miss of
+that queue. While no miss at the bank is past ``AGE_CAP``, this rule does not
+act and open rows are kept for their hits as before.
+
+A demand ACT claims the row it opens for the kind of column command it was
+issued for. A read ACT and the ACT of a merge read claim it for reads, and a
+write ACT claims it for writes. A mitigation ACT makes no claim. The claim
+ends at the first column command of its kind to the row, when the row is
+closed, or when no queued entry of its kind hits the row. While a miss past
+``AGE_CAP`` waits at the bank, the claim also ends unless an entry of its kind
+that is past ``AGE_CAP`` and free to issue hits the row. An entry is free to
+issue when it waits on no other entry, and a merge read also needs a free
+merge line. The two tests on queued entries apply from the first cycle in
+which the row picker can decide a close of the bank (the third cycle after the
+ACT is picked), because the entries learn of the new row one cycle after the
+ACT.
+
+A claimed row is not closed by the idle timer, by a miss of either mode or by
+the ``AGED_ROW_CAS`` limit. Once the limit is reached, the row takes no
+further column command of the other kind, while column commands of the
+claim's kind stay allowed. A column command of the other kind to a claimed
+row never carries auto-precharge, under the closed-page policy as well.
+Refresh at its postponement bound, mitigation work and power-down or
+self-refresh entry close a claimed row like any other.
 
 Each port may hold at most ``PORT_CAP.RD`` entries of a subchannel's read queue
 and ``PORT_CAP.WR`` entries of its write queue. A port may also hold at most
@@ -440,7 +462,7 @@ the registers as programmed:
 
    S = 5 T_RC + T_RCD + T_WR + T_RTP + T_RTW + T_WTR_L + T_RANK + T_FAW
        + T_CCD_L + 2 RANK_RUN + 34
-   Q = AGE_CAP + (64 + 32) (AGED_ROW_CAS + 2) S
+   Q = AGE_CAP + (64 + 32) (AGED_ROW_CAS + 3) S
    A = 5 (INS_AGE_CAP + Q) for a read, INS_AGE_CAP + Q for a write
    X = T_CSL + T_CPDED + T_XS + T_XS_DLL + T_XP
    R = 4 (T_RFCSB + T_RP + T_RAS) with same-bank refresh, else T_RFC1 + T_RP + T_RAS
@@ -453,8 +475,10 @@ The terms are derived as follows.
   ``AGE_CAP`` after that many cycles, and from then on no younger entry of its
   queue is picked ahead of it. At most every other entry of the two queues
   (64 reads and 32 writes) takes an ACT of its bank before it, and each of those
-  rows, like its own, takes at most ``AGED_ROW_CAS`` + 1 column commands of
-  hits before the bank is closed. S covers one of these commands: a
+  rows, like its own, takes at most ``AGED_ROW_CAS`` + 2 column commands of
+  hits before the bank is closed (the last one ends a claim). Because a row is
+  claimed until the column command of its ACT, every ACT that is not followed
+  by a forced close serves an entry. S covers one of these commands: a
   row cycle of its bank (``T_RC``, ``T_RCD`` and the precharge delay
   ``T_WR`` or ``T_RTP``), one turn of the bus between modes and ranks
   (``T_RTW``, ``T_WTR_L``, ``T_RANK`` and a run of ``RANK_RUN`` column
@@ -706,7 +730,8 @@ offset   name          fields                                              reset
 =======  ============  ==================================================  ===========
 
 PAGE.POLICY is 0 for adaptive, 1 for open page and 2 for closed page (every CAS
-with auto-precharge). Value 3 behaves as 0.
+with auto-precharge, except merge reads and column commands to a row claimed
+for the other kind, see Quality of service). Value 3 behaves as 0.
 
 Tracker, mitigation and metering (shadowed, group TRACKER)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
