@@ -335,7 +335,7 @@ this release (see the known issues of the README).
        turn.
      - starvation
      - Built as the row claim instead of ownership (see C3).
-     - ``subch_aged_pair``
+     - none (see C3)
    * - M5
      - An aged write forces write mode for one command, so a port that
        writes one bank row after row pays a bus turn for every write.
@@ -447,7 +447,8 @@ reviewer who had no part in it, and that reading found C4 to C6.
      - starvation
      - While a row is claimed, the limit stops only the other kind, and no
        close acts on it until the claim ends.
-     - ``subch_aged_pair``
+     - ``subch_aged_pair`` passes on the earlier RTL as well, so it does
+       not yet reach this case
    * - C4
      - The release of a claim by a waiting aged miss read the queue views
        in the first cycle of the claim, when the opener still counted as a
@@ -457,8 +458,8 @@ reviewer who had no part in it, and that reading found C4 to C6.
      - Every release that reads the queue views waits for
        ``open_settled_reg``, the first cycle in which a close can be
        decided.
-     - ``subch_aged_pair``, ``a_claim_match``, cover point
-       ``cp_claim_aged_opener_cas``
+     - ``a_claim_match``, cover point ``cp_claim_aged_opener_cas`` (not
+       yet counted)
    * - C5
      - A refresh at its bound or a mitigation close shuts a claimed row
        after it has taken its ``AGED_ROW_CAS`` run of the other kind. The
