@@ -47,6 +47,9 @@ $(eval $(call subch_mode,subch_rl_inflight,+mode=rl_inflight +seed=55))
 $(eval $(call subch_mode,subch_ref_apply_mode,+mode=ref_apply_mode +seed=53))
 $(eval $(call subch_mode,subch_ref_apply_balance,+mode=ref_apply_balance +seed=54))
 $(eval $(call subch_mode,subch_temp_rate_skew,+mode=temp_rate_skew +seed=55))
+$(eval $(call subch_mode,subch_idle_close_run,+mode=idle_close_run +seed=53))
+$(eval $(call subch_mode,subch_slow_timing,+mode=slow_timing +seed=54))
+$(eval $(call subch_mode,subch_aged_pair,+mode=aged_pair +seed=55))
 
 # the subchannel testbench includes its mode files
 $(BUILD)/subch_random/Vtb_lh_subch: $(wildcard dv/tb/tb_lh_subch_*.sv)
