@@ -23,6 +23,10 @@ $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_t
 # idle clock gating against the target of 95% gated cycles per group
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_idle.sv
 
+# the benign port beside an attack at T 256, L 4 and REFS 4, with read lines to the attacked bank
+# timed apart from the others
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_attack.sv
+
 # benign generators at the reset tracker configuration, their ACTs replayed in the tracker model
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_benign.sv dv/cmodel/lh_rh_replay.h
 
@@ -45,6 +49,9 @@ TOP_RH_MODES += rh_back_to_back_trc3 rh_map_apply
 TOP_RH_MODES += rh_benign_bw_write
 RUN_LIMIT_top_rh_benign_bw := 1800
 RUN_LIMIT_top_rh_benign_bw_write := 1800
+
+TOP_RH_MODES += rh_attack_bw rh_attack_bw_seq rh_attack_bw_write
+$(foreach m,rh_attack_bw rh_attack_bw_seq rh_attack_bw_write,$(eval RUN_LIMIT_top_$(m) := 1800))
 
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 

@@ -700,6 +700,7 @@ module tb_lh_top;
   // LH_GATE drops the modes that read internal rtl signals, which a netlist does not have
 `ifndef LH_GATE
 `include "tb_lh_top_idle.sv"
+`include "tb_lh_top_attack.sv"
 `endif
 `include "tb_lh_top_benign.sv"
 
@@ -791,6 +792,7 @@ module tb_lh_top;
     rh_modes rh;
     rh_fault_modes rh_fault;
     idle_modes idle;
+    attack_modes attack;
 `endif
     errors = 0;
     cycle = 0;
@@ -825,6 +827,7 @@ module tb_lh_top;
     rh = new();
     rh_fault = new();
     idle = new();
+    attack = new();
 `endif
 
     refi = T_REFI_RESET;
@@ -870,6 +873,9 @@ module tb_lh_top;
       "rh_benign_bw_seq": rh.run_rh_benign_bandwidth(1'b1, 80.0);
       "rh_benign_bw_write": rh.run_rh_benign_bandwidth(1'b0, 80.0, 1'b1);
       "rh_escape": rh.run_rh_escape();
+      "rh_attack_bw": attack.run_rh_attack_bandwidth(mode, 1'b0, 1'b0, 80.0);
+      "rh_attack_bw_seq": attack.run_rh_attack_bandwidth(mode, 1'b1, 1'b0, 80.0);
+      "rh_attack_bw_write": attack.run_rh_attack_bandwidth(mode, 1'b0, 1'b1, 80.0);
 `endif
       "rh_benign_acts_seq", "rh_benign_acts_random", "rh_benign_acts_zipf", "rh_benign_acts_seqbw":
       benign.run_rh_benign_acts(mode.substr(15, mode.len() - 1));

@@ -1,0 +1,190 @@
+  // read latency of port 0, split by the attacked bank
+  bit attack_timing;
+  longint attack_bank = -1;
+  longint read_issue[int][$];
+  bit read_attacked[int][$];
+  longint latency_sum[2];
+  longint latency_count[2];
+  longint latency_worst[2];
+
+  // column direction changes and mitigation ACTs of subchannel 0
+  longint bus_turns;
+  longint column_reads;
+  longint column_writes;
+  longint row_slot_acts;
+  longint row_slot_mit_acts;
+  longint row_slot_busy;
+  bit last_column_write;
+
+  function automatic bit line_in_bank(longint line, longint bank);
+    int sub;
+    int addr;
+    int decerr;
+    lh_map_dpi_decode(line, sub, addr, decerr);
+    if (decerr) return 1'b0;
+    return row_key(sub, addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, 0) == bank;
+  endfunction
+
+  always @(posedge clk)
+    if (rst_n && attack_timing) begin
+      if (axi0.arvalid && axi0.arready) begin
+        bit hit;
+        hit = 1'b0;
+        for (int i = 0; i <= int'(axi0.arlen); i++)
+          if (line_in_bank(longint'(axi0.araddr) / 64 + i, attack_bank)) hit = 1'b1;
+        read_issue[int'(axi0.arid)].push_back(cycle);
+        read_attacked[int'(axi0.arid)].push_back(hit);
+      end
+      if (axi0.rvalid && axi0.rready && axi0.rlast && read_issue.exists(int'(axi0.rid)) &&
+          read_issue[int'(axi0.rid)].size() > 0) begin
+        longint latency;
+        int kind;
+        latency = cycle - read_issue[int'(axi0.rid)].pop_front();
+        kind = int'(read_attacked[int'(axi0.rid)].pop_front());
+        latency_sum[kind] += latency;
+        latency_count[kind]++;
+        if (latency > latency_worst[kind]) latency_worst[kind] = latency;
+      end
+    end
+
+  always @(posedge clk)
+    if (rst_n && wait_on) begin
+      logic [3:0] ops[2];
+      ops = '{phy_cmd0[0][3:0], phy_cmd1[0][3:0]};
+      foreach (ops[k])
+        if (is_column_op(ops[k])) begin
+          bit write;
+          write = ops[k] == `LH_OP_WR || ops[k] == `LH_OP_WRA;
+          if (write) column_writes++;
+          else column_reads++;
+          if (write != last_column_write) bus_turns++;
+          last_column_write = write;
+        end
+      if (phy_cmd0[0][3:0] != `LH_OP_NOP) row_slot_busy++;
+      if (phy_cmd0[0][3:0] == `LH_OP_ACT) begin
+        row_slot_acts++;
+        if (dut.g_sub[0].u_subch.cmd0_mit) row_slot_mit_acts++;
+      end
+    end
+
+  function automatic void attack_counts_clear();
+    latency_sum = '{default: 0};
+    latency_count = '{default: 0};
+    latency_worst = '{default: 0};
+    bus_turns = 0;
+    column_reads = 0;
+    column_writes = 0;
+    row_slot_acts = 0;
+    row_slot_mit_acts = 0;
+    row_slot_busy = 0;
+  endfunction
+
+  function automatic void attack_counts_report(string name, string title, longint window);
+    string kinds[2] = '{"other banks", "attacked bank"};
+    for (int k = 0; k < 2; k++)
+      $display("ATTACK %s %s: %0d port 0 reads to the %s, mean latency %0.1f cycles, worst %0d", name, title,
+               latency_count[k], kinds[k], latency_count[k] ? real'(latency_sum[k]) / real'(latency_count[k]) : 0.0,
+               latency_worst[k]);
+    $display("ATTACK %s %s: subchannel 0 has %0d RD, %0d WR, %0d bus turns, row slot busy %0.1f%%", name, title,
+             column_reads, column_writes, bus_turns, 100.0 * real'(row_slot_busy) / real'(window));
+    $display("ATTACK %s %s: subchannel 0 row slot ACTs %0d, of them %0d mitigation (%0.1f%%)", name, title,
+             row_slot_acts, row_slot_mit_acts,
+             row_slot_acts ? 100.0 * real'(row_slot_mit_acts) / real'(row_slot_acts) : 0.0);
+  endfunction
+
+  task automatic attack_modes_read(output int counts[6]);
+    int addresses[6] = '{REG_RH_MIT_COUNT, REG_RH_MIT_SAMPLE, REG_RH_MIT_ACTS, REG_RH_TO_HEAVY,
+                         REG_RH_HEAVY_WINDOWS, REG_RH_TO_LIGHT};
+    foreach (addresses[k]) read_counter(addresses[k], counts[k]);
+  endtask
+
+  // benign port beside a many-sided attack at T 256, L 4 and REFS 4
+  class attack_modes;
+
+    task automatic run_rh_attack_bandwidth(string name, bit sequential, bit writes, real target);
+      string titles[2] = '{"alone", "attacked"};
+      longint window;
+      longint warmup;
+      longint bytes[2];
+      int seed;
+      int spill;
+      int depth;
+      int counts[2][6];
+      bit metered;
+      real percent;
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      if (!$value$plusargs("window=%d", window)) window = 19968;
+      if (!$value$plusargs("warmup=%d", warmup)) warmup = 1248;
+      if (!$value$plusargs("spill=%d", spill)) spill = 4;
+      if (!$value$plusargs("depth=%d", depth)) depth = 24;
+      metered = $test$plusargs("metered");
+      void'($urandom(seed));
+      watchdog = 2000000;
+
+      rh_configure(1, 256, spill, 16384, 4);
+      rh_watch = 1'b1;
+      watch_bank = row_key(0, 0, 1, 0, 0);
+      attack_bank = watch_bank;
+      wait_boundaries(3, 200000);
+      if (metered) rh_metering(4096, 16, 16);
+      many_sided(1, 6000, 28, 2);
+      attack_writes[1] = writes;
+      agents[0].max_reads = depth;
+      agents[1].max_reads = depth;
+      agents[1].max_writes = depth;
+
+      for (int span = 0; span < 2; span++) begin
+        longint start;
+        attack_modes_read(counts[span]);
+        background_on = 1'b1;
+        fork
+          benign_reads(0, sequential);
+        join_none
+        if (span > 0) begin
+          attack_on[1] = 1'b1;
+          fork
+            hammer(1, depth);
+          join_none
+        end
+        repeat (warmup) @(negedge clk);
+        attack_counts_clear();
+        read_issue.delete();
+        read_attacked.delete();
+        attack_timing = 1'b1;
+        start = agents[0].read_bytes;
+        wait_start();
+        repeat (window) @(negedge clk);
+        wait_stop(titles[span]);
+        attack_timing = 1'b0;
+        bytes[span] = agents[0].read_bytes - start;
+        attack_counts_report(test_name(name), titles[span], window);
+        if (span > 0) stop_attack(1, 20000);
+        stop_background(50000);
+      end
+      attack_writes[1] = 1'b0;
+      if (metered) rh_metering('h10000, 0, 16);
+      rh_report(name);
+      wait_report(test_name(name));
+
+      begin
+        int after[6];
+        attack_modes_read(after);
+        $display("ATTACK %s tracker over the attacked span: %0d count and %0d sampled mitigations, %0d mitigation ACTs, %0d to HEAVY",
+                 test_name(name), after[0] - counts[1][0], after[1] - counts[1][1], after[2] - counts[1][2],
+                 after[3] - counts[1][3]);
+      end
+      percent = 100.0 * real'(bytes[1]) / real'(bytes[0]);
+      $display("benign port: %0d bytes alone and %0d beside the attack in %0d cycles", bytes[0], bytes[1], window);
+      $display("BANDWIDTH %s seed %0d%s %0.1f%% target %0.1f%%", test_name(name), seed, metered ? " metered" : "",
+               percent, target);
+      if (percent < target) begin
+        errors++;
+        $display("ERROR benign port keeps %0.1f%% of its bandwidth, target %0.1f%%", percent, target);
+      end
+      if (!writes && rh_to_heavy == 0) begin
+        errors++;
+        $display("ERROR the attack never took its sub-bank to HEAVY");
+      end
+    endtask
+
+  endclass
