@@ -326,6 +326,18 @@ cycles (more while mitigation ACTs share the bank), which is well under the
 reset ``AGE_CAP`` of 256. Another port's read to the bank waits behind at most
 four of them instead of a queue share of aged entries.
 
+The read ACT picker has a fourth prefer level, below the class, that is set for
+an entry whose port holds fewer than four entries of its bank, so the other
+port's read waits only for the row cycle in progress. Each entry keeps the
+inverse as a flop (``capped_reg`` in ``lh_sched_rq``). ``lh_sched_ins``
+registers a fill event when an insertion brings a port's count at a bank to four
+and a free event when a CAS pick lowers it from four, and in the next cycle
+every valid port entry of that port and bank is set or cleared. The update is a
+9-bit compare per entry and event, and the prefer bit stays a register at the
+picker. An insertion happens only below four, so a fill and a free event of one
+cycle are always of different banks or ports, and a new entry starts clear
+because its own fill event, if any, arrives in the next cycle.
+
 Ordering rules
 ~~~~~~~~~~~~~~
 

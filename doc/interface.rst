@@ -395,6 +395,14 @@ misses to one bank fills its whole share of the queue with them, they all pass
 ``AGE_CAP`` and issue ahead of every younger entry, and another port's read of
 that bank waits for about one row cycle per queued miss.
 
+A port that holds four read queue entries of a bank yields that bank's ACTs to
+the misses of other ports. Among read misses below ``AGE_CAP`` of one class, an
+entry whose port holds fewer than four entries of its bank takes the ACT ahead
+of an older entry whose port holds four, and age decides otherwise. A read of a
+bank that another port keeps full of misses therefore waits for the row cycle
+in progress and any mitigation of the bank, not for four queued misses. The
+rule takes effect one cycle after the count of the port and bank changes.
+
 A read line request that the bank limit holds back must not hold back its
 port's later reads to other banks. The request leaves the head of its VOQ for
 one of four hold slots that its port has in the subchannel. Of the port's held

@@ -110,6 +110,12 @@ module lh_sched #(
   wire [BANK_IDX_W-1:0] port_rd_take_bank;
   wire hold_empty;
   wire [`LH_PORTS*`LH_A_W-1:0] rd_offer_addr;
+  wire share_fill;
+  wire [1:0] share_fill_port;
+  wire [BANK_IDX_W-1:0] share_fill_bank;
+  wire share_free;
+  wire [1:0] share_free_port;
+  wire [BANK_IDX_W-1:0] share_free_bank;
 
   lh_sched_ins u_ins (
       .clk(queue_clk),
@@ -140,6 +146,12 @@ module lh_sched #(
       .wr_insert_port(wr_insert_port),
       .wr_insert_req(wr_insert_req),
       .rd_offer_addr(rd_offer_addr),
+      .share_fill(share_fill),
+      .share_fill_port(share_fill_port),
+      .share_fill_bank(share_fill_bank),
+      .share_free(share_free),
+      .share_free_port(share_free_port),
+      .share_free_bank(share_free_bank),
       .hold_empty(hold_empty)
   );
 
@@ -299,6 +311,12 @@ module lh_sched #(
       .insert_hit(rq_insert_hit),
       .insert_wdep_valid(rd_wdep_valid),
       .insert_wdep_idx(rd_wdep_idx),
+      .share_fill(share_fill),
+      .share_fill_port(share_fill_port),
+      .share_fill_bank(share_fill_bank),
+      .share_free(share_free),
+      .share_free_port(share_free_port),
+      .share_free_bank(share_free_bank),
       .full(rq_full),
       .empty(rq_empty),
       .port_count(rq_port_count),

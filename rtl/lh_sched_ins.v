@@ -32,6 +32,12 @@ module lh_sched_ins #(
     output reg  [1:0]                   wr_insert_port,
     output reg  [`LH_WQ_W-1:0]          wr_insert_req,
     output wire [`LH_PORTS*`LH_A_W-1:0] rd_offer_addr,
+    output reg                          share_fill,
+    output reg  [1:0]                   share_fill_port,
+    output reg  [BANK_IDX_W-1:0]        share_fill_bank,
+    output reg                          share_free,
+    output reg  [1:0]                   share_free_port,
+    output reg  [BANK_IDX_W-1:0]        share_free_bank,
     output wire                         hold_empty
 );
 
@@ -79,6 +85,30 @@ module lh_sched_ins #(
                    !(rd_insert && {rd_insert_port, rd_insert_bank} == c[BANK_IDX_W+1:0])) begin
         bank_count_reg[c] <= bank_count_reg[c] - 3'd1;
       end
+    end
+  end
+
+  // a port that reaches or leaves BANK_CAP at a bank, a cycle late, for the read queue's ACT
+  // order. An insertion and a CAS pick of one port and bank leave its count as it was.
+  wire [2:0] insert_share = bank_count_reg[{rd_insert_port, rd_insert_bank}];
+  wire [2:0] take_share = bank_count_reg[{rd_take_port, rd_take_bank}];
+  wire same_share = rd_insert && rd_take && (rd_insert_port == rd_take_port) && (rd_insert_bank == rd_take_bank);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      share_fill <= 1'b0;
+      share_fill_port <= 2'd0;
+      share_fill_bank <= {BANK_IDX_W{1'b0}};
+      share_free <= 1'b0;
+      share_free_port <= 2'd0;
+      share_free_bank <= {BANK_IDX_W{1'b0}};
+    end else begin
+      share_fill <= rd_insert && !same_share && (insert_share == BANK_CAP - 3'd1);
+      share_fill_port <= rd_insert_port;
+      share_fill_bank <= rd_insert_bank;
+      share_free <= rd_take && !same_share && (take_share == BANK_CAP);
+      share_free_port <= rd_take_port;
+      share_free_bank <= rd_take_bank;
     end
   end
 

@@ -16,6 +16,12 @@ module lh_sched_rq #(
     input  wire                         insert_hit,
     input  wire                         insert_wdep_valid,
     input  wire [`LH_WQ_IDX_W-1:0]      insert_wdep_idx,
+    input  wire                         share_fill,
+    input  wire [1:0]                   share_fill_port,
+    input  wire [BANK_IDX_W-1:0]        share_fill_bank,
+    input  wire                         share_free,
+    input  wire [1:0]                   share_free_port,
+    input  wire [BANK_IDX_W-1:0]        share_free_bank,
     output wire                         full,
     output wire                         empty,
     output wire [`LH_PORTS*7-1:0]       port_count,
@@ -48,7 +54,7 @@ module lh_sched_rq #(
 );
 
   localparam CAS_LEVELS = 5;
-  localparam ACT_LEVELS = 3;
+  localparam ACT_LEVELS = 4;
 
 
   // entries
@@ -58,6 +64,7 @@ module lh_sched_rq #(
   reg [DEPTH-1:0]             wdep_reg;
   reg [DEPTH-1:0]             rdep_reg;
   reg [DEPTH-1:0]             scrub_reg;
+  reg [DEPTH-1:0]             capped_reg;
   reg [`LH_A_W-1:0]           addr_reg     [0:DEPTH-1];
   reg [1:0]                   port_reg     [0:DEPTH-1];
   reg [`LH_ROB_SLOT_W-1:0]    slot_reg     [0:DEPTH-1];
@@ -173,7 +180,7 @@ module lh_sched_rq #(
       .LEVELS(ACT_LEVELS)
   ) u_act_pick (
       .candidate(act_candidate),
-      .prefer({class_low, class_high, aged_reg}),
+      .prefer({~capped_reg, class_low, class_high, aged_reg}),
       .older(older),
       .winner(act_winner),
       .found(act_found)
@@ -244,6 +251,7 @@ module lh_sched_rq #(
       wdep_reg <= {DEPTH{1'b0}};
       rdep_reg <= {DEPTH{1'b0}};
       scrub_reg <= {DEPTH{1'b0}};
+      capped_reg <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         addr_reg[i] <= {`LH_A_W{1'b0}};
         port_reg[i] <= 2'd0;
@@ -262,6 +270,7 @@ module lh_sched_rq #(
           wdep_reg[i] <= insert_wdep_valid;
           rdep_reg[i] <= |line_match;
           scrub_reg[i] <= insert_scrub;
+          capped_reg[i] <= 1'b0;
           addr_reg[i] <= insert_addr;
           port_reg[i] <= insert_port;
           slot_reg[i] <= insert_req[`LH_RQ_SLOT+:`LH_ROB_SLOT_W];
@@ -281,6 +290,16 @@ module lh_sched_rq #(
                        (row_preab && row_rank == addr_reg[i][`LH_A_RANK]) ||
                        (col_ap && col_bank == addr_reg[i][`LH_A_BANK+:BANK_IDX_W])) begin
             hit_reg[i] <= 1'b0;
+          end
+
+          // a port at its bank share yields ACTs of that bank to other ports' misses
+          if (share_fill && !scrub_reg[i] && port_reg[i] == share_fill_port &&
+              addr_reg[i][`LH_A_BANK+:BANK_IDX_W] == share_fill_bank) begin
+            capped_reg[i] <= 1'b1;
+          end
+          if (share_free && !scrub_reg[i] && port_reg[i] == share_free_port &&
+              addr_reg[i][`LH_A_BANK+:BANK_IDX_W] == share_free_bank) begin
+            capped_reg[i] <= 1'b0;
           end
 
           // dependencies leave with their entries
