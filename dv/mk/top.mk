@@ -50,10 +50,15 @@ TOP_RH_MODES += rh_benign_bw_write
 RUN_LIMIT_top_rh_benign_bw := 1800
 RUN_LIMIT_top_rh_benign_bw_write := 1800
 
-TOP_RH_MODES += rh_attack_bw rh_attack_bw_seq rh_attack_bw_write
-$(foreach m,rh_attack_bw rh_attack_bw_seq rh_attack_bw_write,$(eval RUN_LIMIT_top_$(m) := 1800))
-
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+
+# the benign port beside an attack at T 256, L 4 and REFS 4, on the seed with the largest loss seen
+TOP_ATTACK_MODES := rh_attack_bw rh_attack_bw_seq rh_attack_bw_write
+ATTACK_SEED_rh_attack_bw := 3
+ATTACK_SEED_rh_attack_bw_seq := 1
+ATTACK_SEED_rh_attack_bw_write := 1
+$(foreach m,$(TOP_ATTACK_MODES),$(eval RUN_LIMIT_top_$(m) := 1800))
+$(foreach m,$(TOP_ATTACK_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m) +seed=$(ATTACK_SEED_$(m)))))
 
 # chipkill, both builds
 TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register ecc_mark_traffic ecc_mark_auto \
@@ -84,7 +89,7 @@ $(foreach k,seq random zipf seqbw,$(eval $(call vtest_shared,top_rh_benign_acts_
 
 # the two top-level builds take longest, so make test starts them first, and once they are
 # built the modes that simulate longest, the 640,000-cycle runs ahead of the others
-TOP_FIRST := top_smoke top_reduced $(addprefix top_rh_benign_acts_,seq random zipf seqbw) $(addprefix top_,$(TOP_RH_MODES)) \
+TOP_FIRST := top_smoke top_reduced $(addprefix top_rh_benign_acts_,seq random zipf seqbw) $(addprefix top_,$(TOP_RH_MODES) $(TOP_ATTACK_MODES)) \
 	top_pm_attack top_reduced_pm_attack top_pm_idle top_pm_idle_regs
 TESTS := $(foreach test,$(TOP_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
 	$(filter-out top_%,$(TESTS))
