@@ -255,9 +255,10 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | sequential reads, four ports, full build | 90% of 40.96 GB/s | 96.4% at 0.276 ACTs per column command (`COL_LOW` 3) | `make test-top_seq_bw` |
 | random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 71.9% at 1.094 ACTs per column command | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port, together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
-| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank | 80% of its unattacked bandwidth | 90.4% with metering off, 86.1% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
-| the same with 16-line sequential bursts on the benign port | 80% | 86.3% with metering off, 79.5% under the same budget (not met; 51.1% and 23.9% before read lines waited only for their own subchannel's ROB bank) | `make test-top_rh_benign_bw_seq` |
-| the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 71.4% with metering off, 73.3% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
+| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank (T 32, L 16, REFS 8, RADIUS 1, 28 rows, 16 reads queued at the attacker) | 80% of its unattacked bandwidth | 96.0% with metering off, 96.9% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
+| the same at T 256, L 4, PROB 16,384, REFS 4, with 24 reads outstanding at each port, seeds 1 and 3 | 80% | 98.0% and 92.8% | `make test-top_rh_attack_bw` |
+| the same with 16-line sequential bursts on the benign port (T 32, L 16) | 80% | 99.2% with metering off, 95.6% under the same budget, but the attack no longer reaches HEAVY, so the test fails (see the known issues) | `make test-top_rh_benign_bw_seq` |
+| the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 73.9% with metering off, 72.9% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
