@@ -26,6 +26,16 @@ $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_i
 # benign generators at the reset tracker configuration, their ACTs replayed in the tracker model
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_benign.sv dv/cmodel/lh_rh_replay.h
 
+# scheduler progress, latency and refresh applies, temp_rate skew
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_apply.sv
+
+TOP_APPLY_MODES := livelock_idle livelock_timing wl_apply ref_apply_mode temp_rate_skew
+
+$(foreach m,$(TOP_APPLY_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+
+# the balance carried across applies under traffic, reduced build only
+$(foreach m,$(TOP_APPLY_MODES) ref_apply_balance,$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))
+
 # ordering case c (scrub write-back against a port write) is the chipkill mode ecc_scrub_race
 TOP_MODES := random decerr ue reset phy_err scrub seq_bw rand_bw refresh qos_starve same_id_line \
 	partial_urgent single_writer merge_chain merge_ue

@@ -271,6 +271,7 @@ package lh_ddr5_pkg;
     int ref_interval2_nck;
     int rate;
     bit refresh_check;
+    bit refresh_mode_check;
     int unwritten_mode;
 
     // violations
@@ -542,8 +543,9 @@ package lh_ddr5_pkg;
       need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, "REFSB to REFAB");
       refab_at[r] = now;
       for (int ob = 0; ob < BANKS; ob++) sweep_count[r][ob]++;
-      if (ref_fgr && ref_sb_en) flag(V_REF_MODE, $sformatf("REFAB rank %0d in same-bank mode", r));
-      if (ref_sb_next[r] != 0)
+      if (refresh_mode_check && ref_fgr && ref_sb_en)
+        flag(V_REF_MODE, $sformatf("REFAB rank %0d in same-bank mode", r));
+      if (refresh_mode_check && ref_sb_next[r] != 0)
         flag(V_REFSB_ORDER, $sformatf("REFAB rank %0d inside a REFSB set", r));
       else refresh_counted(r);
     endfunction
@@ -560,6 +562,7 @@ package lh_ddr5_pkg;
       refsb_any_at[r] = now;
       refsb_at[r][b] = now;
       sweep_count[r][b]++;
+      if (!refresh_mode_check) return;
       if (!(ref_fgr && ref_sb_en)) begin
         flag(V_REF_MODE, $sformatf("REFSB rank %0d outside same-bank mode", r));
         return;
@@ -966,6 +969,11 @@ package lh_ddr5_pkg;
       refresh_check = on;
     endfunction
 
+    // REFAB and REFSB against the mode and the set order, off where a test follows timing applies itself
+    function void set_refresh_mode_check(bit on);
+      refresh_mode_check = on;
+    endfunction
+
     function void set_unwritten(int mode);
       unwritten_mode = mode;
     endfunction
@@ -1163,6 +1171,7 @@ package lh_ddr5_pkg;
       ref_interval2_nck = 4992;
       rate = 0;
       refresh_check = 1'b1;
+      refresh_mode_check = 1'b1;
       unwritten_mode = UNWRITTEN_RANDOM;
       oracle_on = 1'b0;
       oracle_radius = 1;

@@ -31,6 +31,7 @@ module tb_lh_top;
   axi_agent agents[4];
 
   logic irq;
+  logic [1:0] temp_rate = 2'b00;
   logic s_apb_psel;
   logic s_apb_penable;
   logic s_apb_pwrite;
@@ -53,7 +54,7 @@ module tb_lh_top;
       .clk(clk),
       .rst_n(rst_n),
       .cg_test_en(1'b0),
-      .temp_rate(2'b00),
+      .temp_rate(temp_rate),
       .irq(irq),
       .s_axi0_awid(axi0.awid),
       .s_axi0_awaddr(axi0.awaddr),
@@ -702,6 +703,7 @@ module tb_lh_top;
 `include "tb_lh_top_idle.sv"
 `endif
 `include "tb_lh_top_benign.sv"
+`include "tb_lh_top_apply.sv"
 
   // random traffic, also the lead-in of the reset and idle modes
   task automatic run_random(int bursts);
@@ -787,6 +789,7 @@ module tb_lh_top;
     ecc_modes ecc;
     pm_modes pm;
     benign_modes benign;
+    apply_modes apply;
 `ifndef LH_GATE
     rh_modes rh;
     rh_fault_modes rh_fault;
@@ -821,6 +824,7 @@ module tb_lh_top;
     ecc = new();
     pm = new();
     benign = new();
+    apply = new();
 `ifndef LH_GATE
     rh = new();
     rh_fault = new();
@@ -901,6 +905,12 @@ module tb_lh_top;
       "pm_reset": pm.run_pm_reset();
       "pm_counters": pm.run_pm_counters();
       "pm_idle_regs": pm.run_pm_idle_regs(200000, 95.0);
+      "livelock_idle": apply.run_livelock_idle();
+      "livelock_timing": apply.run_livelock_timing();
+      "wl_apply": apply.run_wl_apply();
+      "ref_apply_mode": apply.run_ref_apply_mode();
+      "ref_apply_balance": apply.run_ref_apply_balance();
+      "temp_rate_skew": apply.run_temp_rate_skew();
 `ifndef LH_GATE
       "pm_idle": idle.run_pm_idle();
 `endif
