@@ -471,6 +471,7 @@
     // scheduler progress with rows closed on idle after one cycle and a rank run of one command
     task automatic run_livelock_idle();
       longint last_request;
+      latency_check_on = 1'b1;
       $display("%s: W %0.0f cycles for a read, %0.0f for a write", test_name("livelock_idle"),
                starvation_bound(0, 0, 1, 1'b1), starvation_bound(0, 0, 1, 1'b0));
       apb_set(`LH_REG_PAGE, 1 << 16);
@@ -489,6 +490,7 @@
     // scheduler progress with every bank and bus timing at 100 cycles, four seeds
     task automatic run_livelock_timing();
       int stuck_seeds;
+      latency_check_on = 1'b1;
       // W is not defined here, because 2R is above I with same-bank refresh at T_RP and T_RAS of 100
       $display("%s: W %0.0f cycles for a read", test_name("livelock_timing"), starvation_bound(100, 100, 16, 1'b1));
       stuck_seeds = 0;
@@ -547,6 +549,7 @@
 
     task automatic run_wl_apply();
       int status;
+      latency_check_on = 1'b1;
       apb_set(`LH_REG_LAT, lat_value(10, 12));
       apply_behind_column(1'b1, 10, 12);
       apb_read(`LH_REG_STATUS, status);
@@ -588,6 +591,18 @@
       end
     endtask
 
+    // refreshes of subchannel 0 rank 0 until two come one interval apart, past any pulled-in ones
+    task automatic wait_steady(longint interval);
+      bit seen;
+      for (int n = 0; n < 16; n++) begin
+        wait_refresh(0, 0, 1'b0, -1, 4 * interval, seen);
+        if (!seen) return;
+        if (refresh_gap[0][0] >= interval - RefreshSlack && refresh_gap[0][0] <= interval + RefreshSlack) return;
+      end
+      errors++;
+      $display("ERROR no steady refresh interval of %0d cycles, last gap %0d", interval, refresh_gap[0][0]);
+    endtask
+
     // timing applies placed against the refresh commands of an idle block, both ways between
     // fine granularity with same-bank refresh and normal mode
     task automatic run_ref_apply_mode();
@@ -598,6 +613,7 @@
       bit done;
       longint cleared_at;
       longint pending_at;
+      latency_check_on = 1'b1;
       if (!$value$plusargs("ref_sweep=%s", sweep)) sweep = "both";
       models_refresh_checks(1'b0);
       refresh_modes.push_back(refresh_mode(-1, 1, 1, 4, 4, T_REFI2_RESET));
@@ -627,13 +643,10 @@
         wait_apply(200, done, cleared_at, pending_at);
         $display("%s: apply into normal mode at cycle %0d, REFSB %0d at %0d", test_name("ref_apply_mode"), access,
                  refresh_last_bank[0][0], refresh_last_at[0][0]);
-        wait_refresh(0, 0, 1'b0, -1, 4000, seen);
-        wait_refresh(0, 0, 1'b0, -1, 4000, seen);
-        gap = refresh_gap[0][0];
 
         // into same-bank mode two cycles before the next REFAB
         apb_set(`LH_REG_REF_CTRL, ref_ctrl(1, 1, 4, 4));
-        wait_refresh(0, 0, 1'b0, -1, 4000, seen);
+        wait_steady(T_REFI_RESET);
         gap = refresh_gap[0][0];
         if (sweep == "into_normal") access = refresh_last_at[0][0] + 100;
         else access = refresh_last_at[0][0] + gap - 2 + offset;
@@ -700,6 +713,7 @@
     // the refresh balance carried across applies between fine granularity and normal mode under traffic
     task automatic run_ref_apply_balance();
       bit done;
+      latency_check_on = 1'b1;
       models_refresh_checks(1'b0);
       refresh_modes.push_back(refresh_mode(-1, 1, 1, 4, 4, T_REFI2_RESET));
       // intervals barely longer than a set of four REFSB, so that traffic leaves refreshes owed
@@ -722,8 +736,7 @@
     task automatic temp_rate_step(int offset, bit low_bit_first, output longint gap_before);
       bit seen;
       longint predicted;
-      wait_refresh(0, 0, 1'b0, -1, 4000, seen);
-      wait_refresh(0, 0, 1'b0, -1, 4000, seen);
+      wait_steady(T_REFI_RESET / 2);
       gap_before = refresh_gap[0][0];
       predicted = refresh_last_at[0][0] + gap_before;
       while (cycle < predicted + offset) @(negedge clk);
@@ -750,7 +763,7 @@
       models_refresh_checks(1'b0);
       @(negedge clk);
       temp_rate = 2'b01;
-      repeat (3) wait_refresh(0, 0, 1'b0, -1, 6000, seen);
+      wait_steady(T_REFI_RESET / 2);
       check_from = cycle;
       for (int order = 0; order < 2; order++)
         for (int offset = -10; offset <= 3; offset++) begin
