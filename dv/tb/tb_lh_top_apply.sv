@@ -34,8 +34,7 @@
             void'(burst_command_at[s].pop_front());
           end else begin
             errors++;
-            $display("ERROR subchannel %0d: write burst in cycle %0d with no WR or WRA %0d cycles before", s,
-                     cycle, wl_active);
+            $display("ERROR subchannel %0d: write burst in cycle %0d with no WR or WRA due", s, cycle);
           end
         end
         if (op == `LH_OP_WR || op == `LH_OP_WRA) begin
@@ -376,7 +375,7 @@
       s_apb_penable = 1'b0;
     endtask
 
-    // polls STATUS last_cycle TIMING_PENDING clears, and gives the access cycle of the first read that
+    // polls STATUS until TIMING_PENDING clears, and gives the access cycle of the first read that
     // shows it clear and of the read before
     task automatic wait_apply(longint limit, output bit done, output longint cleared_at, output longint pending_at);
       int status;
@@ -471,14 +470,26 @@
     // scheduler progress with rows closed on idle after one cycle and a rank run of one command
     task automatic run_livelock_idle();
       longint last_request;
+      int span;
       latency_check_on = 1'b1;
       $display("%s: W %0.0f cycles for a read, %0.0f for a write", test_name("livelock_idle"),
                starvation_bound(0, 0, 1, 1'b1), starvation_bound(0, 0, 1, 1'b0));
       apb_set(`LH_REG_PAGE, 1 << 16);
       apb_set(`LH_REG_RANK_RUN, 1);
+      if (!$value$plusargs("livelock_span=%d", span)) span = 1024;
       set_backpressure(0, 100);
+      // half of the bursts share 32 lines, so reads and writes meet in open rows, and the rest
+      // are misses in a region of each port (a span of 0 spreads every burst over the capacity)
       for (int i = 0; i < 30; i++)
-        for (int p = 0; p < 4; p++) agents[p].queue_burst(lines_burst($urandom % 2, 1 + $urandom % 4));
+        for (int p = 0; p < 4; p++) begin
+          longint line;
+          if (span == 0) line = {$urandom, $urandom} % capacity_lines();
+          else if ($urandom % 2 == 0) line = $urandom % 32;
+          else line = 4096 + p * span + $urandom % span;
+          line -= line % 4;
+          agents[p].queue_burst(make_burst($urandom % 2, $urandom % 4, line * 64, 1 + $urandom % 4, 6,
+                                           `LH_BURST_INCR, 0));
+        end
       wait_presented(100000);
       last_request = cycle;
       $display("last request accepted at cycle %0d, %0d bursts outstanding", last_request, bursts_left());
@@ -662,7 +673,7 @@
       errors += check_refresh(cycle);
     endtask
 
-    // random traffic last_cycle a rank owes some refreshes or the limit passes
+    // random traffic until a rank owes some refreshes or the limit passes
     task automatic traffic_until_owed(int owed, longint limit);
       longint start;
       int balance;
