@@ -113,7 +113,10 @@
 
   // D(t) - R(t) of one rank from the log up to cycle last_cycle, with the carry-over of timing applies.
   // Interval ends are taken RefreshSlack cycles late for the postpone bound, because the block
-  // counts from its own registered init done. Returns the errors found and the balance at last_cycle.
+  // counts from its own registered init done. The interval in progress at an apply that changes
+  // FGR may count as one interval of either mode, so the balance is kept twice, with the larger
+  // count for the pull-in bound and the smaller for the postpone bound. Returns the errors found
+  // and the larger balance at last_cycle.
   function automatic int check_refresh_rank(int sub, int rank, longint last_cycle, bit report, output int balance);
     refresh_event_t events[$];
     refresh_mode_t mode;
@@ -121,6 +124,8 @@
     int next_interval;
     longint recent[$];
     int debt;
+    int debt_low;
+    int carry_kind;
     int set_next;
     int postpone_limit;
     int pullin_limit;
@@ -140,6 +145,8 @@
     next_end = init_done_at[sub] + mode.interval;
     next_interval = mode.interval;
     debt = 0;
+    debt_low = 0;
+    carry_kind = 0;
     set_next = 0;
     postpone_limit = mode.postpone;
     pullin_limit = mode.pullin;
@@ -163,7 +170,18 @@
 
       // interval end
       if (t == next_end) begin
-        debt++;
+        case (carry_kind)
+          1: begin
+            debt += 2;
+            debt_low += 1;
+          end
+          2: debt += 1;
+          default: begin
+            debt++;
+            debt_low++;
+          end
+        endcase
+        carry_kind = 0;
         recent.push_back(next_end);
         next_end += next_interval;
         if (-debt < pullin_limit) pullin_limit = (-debt > mode.pullin) ? -debt : mode.pullin;
@@ -174,7 +192,7 @@
       if (t == late_at) begin
         int late_debt;
         void'(recent.pop_front());
-        late_debt = debt - recent.size();
+        late_debt = debt_low - recent.size();
         if (late_debt > worst_debt) worst_debt = late_debt;
         if (late_debt > postpone_limit) begin
           found++;
@@ -193,6 +211,8 @@
         int carried;
         next_mode = refresh_modes[segment+1];
         carried = refresh_convert(debt, mode.fgr, next_mode.fgr);
+        debt_low = refresh_convert(debt_low, mode.fgr, next_mode.fgr);
+        carry_kind = (mode.fgr == next_mode.fgr) ? 0 : (next_mode.fgr ? 1 : 2);
         if (report)
           $display("apply at cycle %0d, subchannel %0d rank %0d: balance %0d carried as %0d%s", t, sub, rank, debt,
                    carried, (set_next != 0) ? $sformatf(", set abandoned at index %0d", set_next) : "");
@@ -201,7 +221,8 @@
         segment++;
         next_interval = mode.interval;
         set_next = 0;
-        postpone_limit = (debt - int'(recent.size()) > mode.postpone) ? debt - int'(recent.size()) : mode.postpone;
+        postpone_limit = (debt_low - int'(recent.size()) > mode.postpone) ? debt_low - int'(recent.size()) :
+            mode.postpone;
         pullin_limit = (-debt > mode.pullin) ? -debt : mode.pullin;
         continue;
       end
@@ -242,6 +263,7 @@
         end
         if (counted) begin
           debt--;
+          debt_low--;
           if (-debt > worst_credit) worst_credit = -debt;
           if (-debt > pullin_limit) begin
             found++;
@@ -249,8 +271,9 @@
               $display("ERROR subchannel %0d rank %0d cycle %0d: %0d refreshes ahead, limit %0d (PULLIN %0d)", sub,
                        rank, t, -debt, pullin_limit, mode.pullin);
           end
-          if (debt - int'(recent.size()) < postpone_limit)
-            postpone_limit = (debt - int'(recent.size()) > mode.postpone) ? debt - int'(recent.size()) : mode.postpone;
+          if (debt_low - int'(recent.size()) < postpone_limit)
+            postpone_limit = (debt_low - int'(recent.size()) > mode.postpone) ? debt_low - int'(recent.size()) :
+                mode.postpone;
         end
       end
     end
