@@ -453,6 +453,14 @@
       return make_burst(is_write, $urandom % 4, line * 64, length, 6, `LH_BURST_INCR, 0);
     endfunction
 
+    // bursts of 1 to 4 lines in one row of a few banks of bank group 1, so that reads and writes
+    // of random rows meet at every bank
+    function automatic axi_burst bank_burst(bit is_write, int length, int banks);
+      longint line;
+      line = line_at($urandom % SUBCH, 1, $urandom % banks, $urandom % 1024, ($urandom % 32) * 4);
+      return make_burst(is_write, $urandom % 4, line * 64, length, 6, `LH_BURST_INCR, 0);
+    endfunction
+
     // every queued burst presented and accepted
     task automatic wait_presented(longint limit);
       longint start;
@@ -493,26 +501,16 @@
     // scheduler progress with rows closed on idle after one cycle and a rank run of one command
     task automatic run_livelock_idle();
       longint last_request;
-      int span;
+      int banks;
       latency_check_on = 1'b1;
       $display("%s: W %0.0f cycles for a read, %0.0f for a write", test_name("livelock_idle"),
                starvation_bound(0, 0, 1, 1'b1), starvation_bound(0, 0, 1, 1'b0));
       apb_set(`LH_REG_PAGE, 1 << 16);
       apb_set(`LH_REG_RANK_RUN, 1);
-      if (!$value$plusargs("livelock_span=%d", span)) span = 1024;
+      if (!$value$plusargs("livelock_banks=%d", banks)) banks = 2;
       set_backpressure(0, 100);
-      // half of the bursts share 32 lines, so reads and writes meet in open rows, and the rest
-      // are misses in a region of each port (a span of 0 spreads every burst over the capacity)
       for (int i = 0; i < 30; i++)
-        for (int p = 0; p < 4; p++) begin
-          longint line;
-          if (span == 0) line = {$urandom, $urandom} % capacity_lines();
-          else if ($urandom % 2 == 0) line = $urandom % 32;
-          else line = 4096 + p * span + $urandom % span;
-          line -= line % 4;
-          agents[p].queue_burst(make_burst($urandom % 2, $urandom % 4, line * 64, 1 + $urandom % 4, 6,
-                                           `LH_BURST_INCR, 0));
-        end
+        for (int p = 0; p < 4; p++) agents[p].queue_burst(bank_burst($urandom % 2, 1 + $urandom % 4, banks));
       wait_presented(100000);
       last_request = cycle;
       $display("last request accepted at cycle %0d, %0d bursts outstanding", last_request, bursts_left());
@@ -524,7 +522,11 @@
     // scheduler progress with every bank and bus timing at 100 cycles, four seeds
     task automatic run_livelock_timing();
       int stuck_seeds;
+      int banks;
+      int seed_base;
       latency_check_on = 1'b1;
+      if (!$value$plusargs("livelock_banks=%d", banks)) banks = 2;
+      if (!$value$plusargs("livelock_seed_base=%d", seed_base)) seed_base = 0;
       // W is not defined here, because 2R is above I with same-bank refresh at T_RP and T_RAS of 100
       $display("%s: W %0.0f cycles for a read", test_name("livelock_timing"), starvation_bound(100, 100, 16, 1'b1));
       stuck_seeds = 0;
@@ -533,19 +535,19 @@
         bit done;
         longint last_request;
         if (seed > 1) restart(1, 1, T_REFI_RESET, T_REFI2_RESET);
-        void'($urandom(seed));
+        void'($urandom(seed_base + seed));
         for (int addr = `LH_REG_T_RCD; addr <= `LH_REG_T_RANK; addr += 4) apb_set(addr, 100);
         timing_apply(2000, done);
         errors_before = errors;
         set_backpressure(0, 100);
         for (int p = 0; p < 4; p++) begin
-          agents[p].queue_burst(lines_burst(1'b1, 2));
-          agents[p].queue_burst(lines_burst(1'b0, 2));
+          agents[p].queue_burst(bank_burst(1'b1, 2, banks));
+          agents[p].queue_burst(bank_burst(1'b0, 2, banks));
         end
         wait_presented(20000);
         last_request = cycle;
         wait_idle(20000);
-        $display("%s seed %0d: %0d bursts left %0d cycles after the last request", test_name("livelock_timing"), seed,
+        $display("%s seed %0d: %0d bursts left %0d cycles after the last request", test_name("livelock_timing"), seed_base + seed,
                  bursts_left(), cycle - last_request);
         if (errors != errors_before) stuck_seeds++;
       end
