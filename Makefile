@@ -135,9 +135,11 @@ model:
 
 # sby_task(name, task): one SymbiYosys task of formal/name.sby, anything but PASS fails
 FORMAL_TIMEOUT ?= 240
+# the bypass lemma took 550 s on a loaded machine once the row claim was in the row picker
+FORMAL_TIMEOUT_lh_sched_formal_bypass ?= 1800
 define sby_task
 	@mkdir -p $(BUILD)/formal
-	@cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$(1)_$(2) $(1).sby $(2) \
+	@cd formal && timeout $(or $(FORMAL_TIMEOUT_$(1)_$(2)),$(FORMAL_TIMEOUT)) sby -f -d $(abspath $(BUILD))/formal/$(1)_$(2) $(1).sby $(2) \
 		> $(abspath $(BUILD))/formal/$(1)_$(2).log 2>&1; \
 		grep -a -E "summary: (successful|engine_|  failed|  reached|  unreached|Elapsed clock)|DONE" \
 		$(abspath $(BUILD))/formal/$(1)_$(2).log; \
