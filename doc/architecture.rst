@@ -1643,8 +1643,10 @@ mitigation queues above are replicated once per sub-bank or bank, so their
 cost grows with the bank count of the build.
 
 ``make synth-unit`` also times the unit at the slow corner (WC) at 3,125 ps
-under ``syn/unit.sdc``, which gives every input and every output 30% of the
-period. The ``cfg_`` ports are the exception. Each is wired straight from a
+under ``syn/unit.sdc``, which gives every input and every output between
+units 30% of the period. A port that ``lh_top`` wires straight to one of its
+own ports gets the block's budget of ``syn/lehira.sdc`` instead, timed from
+the ``clk`` port. The ``cfg_`` ports are the other exception. Each is wired straight from a
 flop of a register unit, so they arrive 150 ps after the clock, the
 clock-to-output delay of a DFFHQNx1 at the slow corner, and stay timed. The
 figures below are from netlists mapped with the ABC area script, before

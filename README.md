@@ -4,7 +4,7 @@ Lehira-DMC is a DDR5 RDIMM channel controller for ASAP7 at 320 MHz. It serves
 four 512-bit AXI4 slave ports and drives two independent 40-bit subchannels at
 5,120 MT/s through a decoded-command PHY interface with a 1:8 clock ratio.
 Ports, core and the APB4 register port share one clock and one synchronous
-reset.
+reset, which `lh_top` registers once for each unit instance.
 
 ```
  s_axi0..3 ──► lh_axi ×4 ──► lh_map ×8 ──► VOQ per subchannel
@@ -165,7 +165,8 @@ netlist at the slow corner on data pins and prints cells and area by unit,
 macros, worst and total negative slack and the failing paths. `LH_BUILD`
 chooses the full build (default) or the reduced build. `make synth-unit`
 uses the same flow with `syn/unit.sdc`, which gives each input and output
-30% of the cycle.
+between units 30% of the cycle and each port wired to a port of `lh_top` the
+block's own budgets.
 
 `make pnr` places and routes the block unit by unit, because the reduced
 build has 560,474 cells (`make synth LH_BUILD=reduced`), far past 40,000 and
@@ -197,12 +198,25 @@ been synthesized. `syn/pnr_report.py` reads each unit's reports
 and fails on a missing report or figure, a line it cannot read, an unrouted
 net, a router DRC violation or a negative slack. Setup and hold are timed at
 the slow (WC) and fast (BC) corners with parasitics from the routed layout,
-and every port has separate maximum and minimum delays. The port delays are
-taken from the clock at the clock pin of the unit's first edge-triggered
-register instead of the clock port, because the neighbouring unit launches
-and captures on the same balanced tree. Taken from the port, every input that
-goes straight into a flop missed hold by the insertion delay once the clock
-was propagated (160 to 300 ps at the slow corner in lh_phy).
+and every port has separate maximum and minimum delays. A port that `lh_top`
+wires straight to one of its own ports (the AXI, APB and PHY ports, `irq`,
+`cmd0` and `cmd1` of lh_sched, and the test and asynchronous inputs) is timed
+from the `clk` port with the budgets of `syn/lehira.sdc`. A port between units
+is timed from the clock at the clock pin of the unit's first edge-triggered
+register, because the neighbouring unit launches and captures on the same
+balanced tree. Inputs from outside the block that go straight into a flop
+need hold buffers for the insertion delay of the tree (160 to 300 ps at the
+slow corner), so `syn/pnr_hold.tcl` lets the resizer add buffers up to the
+whole cell area with a hold margin of 10 ps, and lh_phy, with its 642 PHY
+inputs, is placed at a core utilization of 25%.
+
+The reset is timed in two parts. `syn/sta.tcl` times the path from the
+`rst_n` port to the 15 reset registers of `lh_top` (14 in the reduced build)
+and to the two synchronizer flops of `temp_rate`, and makes the paths from
+those registers into the units report-only. Each unit's layout times its
+`rst_n` input as a port between units. The buffer tree from a reset register
+to its unit's flops is timed in neither, because the top level is not laid
+out.
 
 `make gate-reset` simulates the netlist of `make synth LH_BUILD=reduced` in
 Icarus with the ASAP7 cell models and the fakeregfile models of `dv/models`.
@@ -433,14 +447,14 @@ lh_csr has no figures.
 Each failing test and each missed figure is listed in `dv/known_issues.txt`
 with its reason. This release misses these targets:
 
-- The benign port with 16-line sequential bursts keeps 86.3% of its
-  unattacked bandwidth with metering off, which meets 80%, but 79.5% under
-  `METER_IVL` 4,096 and `METER_BUDGET` 16, which misses it
-  (`top_rh_benign_bw_seq`). Its read lines now wait only for room in the ROB
-  bank of their own subchannel (51.1% and 23.9% before). Under metering the
-  port does worse, because its own sampled ACTs to the attacked sub-bank are
-  charged to it. How many mitigation ACTs are charged to each port in this
-  run has not been counted.
+- The benign port with 16-line sequential bursts keeps 99.2% of its
+  unattacked bandwidth with metering off and 95.6% under `METER_IVL` 4,096
+  and `METER_BUDGET` 16, which meets 80%, but `top_rh_benign_bw_seq` fails
+  because its attack (T 32, L 16) no longer takes the attacked sub-bank to
+  HEAVY (68 count triggers, no sampled one). Since a port at its share of a
+  bank yields that bank's ACTs to other ports' misses, the attacker's ACTs
+  come more slowly, and whether that alone keeps the spill count below L has
+  not been traced.
 - Benign traffic over full-length windows: at the reset T 4,096, L 2,048 and
   `COL_LOW` 3 the triad, uniform random and Zipf hot-page generators stay
   LIGHT with no trigger in `lh_rh_benign`, which passes their lines through a
@@ -468,19 +482,26 @@ with its reason. This release misses these targets:
   picker's turn for an aged read, the insertion of an aged port within four
   grants, and the run of at most `AGED_ROW_CAS` + 1 column commands that a
   bank's open row takes while an aged miss waits there. `make formal-full`
-  adds the whole bound, whose k-induction does not close. The lemmas do not
-  cover one case on the row side. A row opened for an aged miss can be closed
-  again before that miss issues, if the bus turns to the other mode after the
-  ACT and that mode's hits fill the run while an aged miss of its own waits at
-  the bank. The two misses could then take the bank in turn. This pattern was
-  found by reasoning, and no search for it has been run.
-- The scheduler changes that the design review lists as not built (rows M4
-  to M6 and P2 to P4 of the design review document) are not in this
-  release: ownership of a bank by its oldest aged miss, forced write runs
-  over a capped snapshot of the ready writes, a merge line kept for the
-  oldest partial write, and a starvation bound restated per command cost.
-  The bound stated now is 8,151,653 cycles (about 25 ms) at the reset
-  configuration, which is no latency guarantee that an integrator can use.
+  adds the whole bound, whose k-induction does not close. A demand ACT now
+  claims its row until its own column command (interface specification,
+  Quality of service), which ends the alternation in which two modes closed
+  each other's rows (`subch_idle_close_run`, `subch_slow_timing`,
+  `top_livelock_timing` and `top_reduced_livelock_timing` fail without it).
+  The derivation of the bound does not pay for a refresh at its bound or a
+  mitigation that closes a claimed row, after which the reopened row can
+  take a second capped run of the other kind (design review row C5). No run
+  has shown a violation. The case of two aged misses closing each other's row
+  has no test that reaches it, because `subch_aged_pair` passes without the
+  claim too, and `top_livelock_idle` does not reach the livelock of its input
+  either (it passes without the claim), so that input is covered at the
+  subchannel level only.
+- The scheduler changes that the design review lists as not built (rows M5,
+  M6 and P2 to P4 of the design review document) are not in this release:
+  forced write runs over a capped snapshot of the ready writes, a merge line
+  kept for the oldest partial write, a claim that survives a forced close,
+  and a starvation bound restated per command cost. The bound stated now
+  comes to about 27 ms at the reset configuration by its formula, which is
+  no latency guarantee that an integrator can use.
 - Mutants: five of the 46 rows are equivalent mutants. m016 and m030 take the
   two waivers that the requirements allow, and m026, m034 and m041 are
   retired as equivalent, each replaced by a row drawn on its unit, which the
@@ -501,19 +522,27 @@ with its reason. This release misses these targets:
   the build that keeps the netlist's hierarchy as separate Verilator blocks
   has not been run. So the first half of the gate-level sign-off is not met.
 - A write-based attack on one bank takes the benign random-read port to
-  71.4% of its unattacked bandwidth (73.3% under metering) against 80%
-  (`top_rh_benign_bw_write`, 73.5% and 74.8% before `COL_LOW`). The attacking
-  port raises no mitigation and its sub-bank never reaches HEAVY, which the
-  test also counts as an error. The loss comes with the write traffic
-  itself. An aged write still forces write mode for one command at a time,
-  so a port that writes one bank row after row pays a bus turn per write.
-  The forced write run of the design review (row M5) is not in this
-  release.
-- `lh_sched` misses 320 MHz in `make synth-unit UNIT=lh_sched` by 21.0 ps
+  73.9% of its unattacked bandwidth (72.9% under metering) against 80%
+  (`top_rh_benign_bw_write`), and to 68.2% at T 256, L 8, PROB 16,384 and
+  REFS 4 with 24 writes outstanding at the attacker (`top_rh_attack_bw_write`,
+  65.1% at L 4). The attacker's writes all wait at one bank, pass `AGE_CAP`
+  and force write mode one write at a time (617 writes and 1,232 bus turns in
+  a window of 19,968 cycles), and a read ACT is refused at a bank with write
+  work. The forced write run of the design review (row M5) is not built, so
+  this target stays missed.
+- `lh_sched` missed 320 MHz in `make synth-unit UNIT=lh_sched` by 21.0 ps
   (9 endpoints, from the `ref_urgent` input through the read queue's ACT
-  pick to the row field of `cmd0`) since the insertion and row picker
-  changes for the starvation bound; it had +117.9 ps before them. The path
-  starts at a unit input, which `syn/unit.sdc` gives 30% of the cycle.
+  pick to the row field of `cmd0`). It has not been synthesized since the row
+  claim and the port share level of the read ACT pick were added, so its
+  slack now is not known.
+- Refresh across a timing apply: a command that the row picker chose before
+  the apply counts under the old mode, and an apply that keeps same-bank mode
+  lets a set in progress continue, because no apply pulse reaches `lh_ref`.
+  The top-level modes `ref_apply_mode` and `ref_apply_balance` take the new
+  mode from two cycles after the APPLY access and check that every apply
+  abandons a set, so they fail (listed). The specification does not give the
+  cycle in which an apply takes effect at the PHY pins, so it has not been
+  decided which side is fixed.
 Other weaknesses:
 
 - The mitigation bound is proved with the real row picker and bank timers
