@@ -239,8 +239,13 @@
   // armed in the tracker modes only, where every port's demand rows are noted
   bit sb_armed;
 
+  // the block leaves reset one cycle after rst_n is released
+  bit sb_block_rst_n;
+
+  always @(posedge clk) sb_block_rst_n <= rst_n;
+
   always @(posedge clk)
-    if (!rst_n) begin
+    if (!rst_n || !sb_block_rst_n) begin
       sb_armed = mode.len() > 3 && mode.substr(0, 2) == "rh_";
       tb_rh_sb_reset(int'(REDUCED), int'(sb_armed));
     end else if (sb_armed) begin
