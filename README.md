@@ -295,24 +295,24 @@ random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| tests | every test passes or is listed | 168 pass, 0 fail, 4 listed in `dv/known_issues.txt` fail (172 tests), with the `top_phy_err` fix below | `make test` |
-| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.3% (2,865 of 2,884 points) | `make coverage` |
-| branch coverage, the same | 90% | 98.5% (1,213 of 1,231) | `make coverage` |
+| tests | every test passes or is listed | 188 pass, 1 fails, 8 listed in `dv/known_issues.txt` fail (197 tests); the one failure, `top_rh_meter`, passes with the scoreboard fix below | `make test` |
+| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.6% (2,969 of 2,981 points) | `make coverage` |
+| branch coverage, the same | 90% | 98.9% (1,256 of 1,270) | `make coverage` |
 | cover points of the test plan | every one hit | 94 of 94 | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 634 s in CI on a loaded machine | `make formal` |
+| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 370 s in CI | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
-| mutant rows in CI | every row killed | 41 of 41 live rows killed, with every unit's rows in CI, 2,328 s in the run below, beside the top-level runs; m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
-| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | 5,129 s (85.5 minutes) pinned to 6 of the 8 cores while the other two ran other tests: lint 301 s and elab 180 s from the start, `make test` 3,035 s, mutants 2,328 s from 2,801 s, coverage 3 s and formal 634 s after the tests; it failed on `top_phy_err` alone (see below). The time on 2 cores is not known | `.ci/run` |
+| mutant rows in CI | every row killed | 37 of 41 live rows killed in 827 s; m022, m023, m024 and m049 found their lines moved by two and did not run, and their rows now give the new lines (see below); m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
+| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | 2,478 s (41.3 minutes) on 8 cores beside two layouts of 2 cores each: lint 266 s and elab 152 s from the start, `make test` 1,724 s, mutants 827 s from 1,651 s, coverage 2 s and formal 370 s after the tests; exit 1 on `top_rh_meter` alone (see below). The time on 2 cores is not known | `.ci/run` |
 
-The run in the table was made on the RTL of this release with the earlier
-form of `top_phy_err`, which armed its PHY faults 40 cycles after a round's
-reads were queued. With `COL_LOW` 3 the reads of subchannel 1 had all issued
-by then, so a fault fired in the final read pass, which expects OKAY. The
-test now arms its faults before it queues the round's reads. It passes in
-both builds (`make test-top_phy_err`, `make test-top_reduced_phy_err`) and
-at `COL_LOW` 0, and `.ci/run` has not been run again since.
+The run in the table was made on the RTL of this release. `top_rh_meter`
+failed there because the tracker scoreboard of the testbench started its
+metering intervals at the release of `rst_n`, one cycle before the block
+leaves reset, so the throttle differed from the model in 4 cycles. The
+scoreboard now starts when the block leaves reset, and `make
+test-top_rh_meter` and `make test-top_rh_single` pass with it. `.ci/run` has
+not been run again since.
 
 Coverage counts Verilator's line points of every module in `rtl/lh_top.f`, and
 as branches the `?:` and if/else arms together with every arm of an if-else-if
@@ -388,20 +388,26 @@ ps.
 
 | unit | cells | area (um2) | routed nets | unrouted | DRC | setup WC | hold WC | setup BC | hold BC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| lh_map | 853 | 111.9 | 1,001 | 0 | 0 | +1,719.2 | +72.2 | +1,946.5 | +34.7 | `make pnr UNIT=lh_map` |
-| lh_ref | 1,355 | 169.8 | 1,408 | 0 | 0 | +943.8 | +97.5 | +1,083.1 | +33.4 | `make pnr UNIT=lh_ref` |
-| lh_phy | 14,148 and 14 RAM macros | 3,537.3 | 16,634 | 0 | 0 | +1,136.8 | +32.5 | +1,676.1 | +2.4 | `make pnr UNIT=lh_phy` |
+| lh_map | 880 | 114.2 | 1,031 | 0 | 0 | +1,710.1 | +72.8 | +1,940.7 | +34.7 | `make pnr UNIT=lh_map` |
+| lh_ref | 1,547 | 188.9 | 1,600 | 0 | 0 | +904.5 | +70.1 | +1,064.7 | +36.9 | `make pnr UNIT=lh_ref` |
+| lh_phy | not routed, see below | | | | | | | | | `make pnr UNIT=lh_phy` |
 
-With the delays taken from the clock port, lh_map and lh_ref met every figure
-(hold at WC +8.7 ps and +4.0 ps), and the clock tree step of lh_phy found
-3,181 hold endpoints and stopped at the resizer's buffer limit. With the
-reference register, the same step of lh_phy repaired 78 endpoints with 73
-buffers. The one lh_csr run with the reference register was stopped in
-detailed routing (80% done, 1,994 violations, 23 minutes, 5.5 GB) to free
-memory on the shared machine. lh_rh,
-lh_bank and lh_ecc (33,652 to 36,590 cells, an hour or more each) have not
-been run. lh_axi (58,382 cells), lh_mit and lh_sched are past the 40,000 cells
-that `make pnr` takes and are not laid out.
+lh_map and lh_ref were laid out on the RTL of this release with the port
+budgets and hold settings of `syn/config.mk`. lh_phy was not routed. Its
+clock tree step closes hold at the PHY inputs, which are timed from the `clk`
+port, with about 10,300 hold buffers (786 to 1,052 endpoints, worst -251.6 ps
+before repair), but global routing then ends in congestion near the PHY pins:
+1,377 overflows at a core utilization of 40%, 60 at 25% (the best run), and
+255 at 22% with a placement density of 0.45. A run that lets global routing
+pass its congestion to the detailed router had not finished when this
+release was made. The earlier lh_phy layout, whose PHY ports were timed from
+a register's clock pin, met every figure and is no longer the sign-off
+figure. lh_csr has no layout. A layout of lh_ecc at full size (36,590 cells)
+was killed by the kernel out of memory in detailed routing (11.8 GB, 5,322
+violations after the first iteration) while other jobs filled the machine.
+lh_rh and lh_bank (33,652 and 35,429 cells) have not been run. lh_axi
+(58,382 cells), lh_mit and lh_sched are past the 40,000 cells that `make pnr`
+takes and are not laid out.
 
 Gate-level tests:
 
@@ -507,9 +513,12 @@ with its reason. This release misses these targets:
   retired as equivalent, each replaced by a row drawn on its unit, which the
   requirements do not provide for. m050 and m051 were drawn on the units of
   the two waived rows. See the mutation document.
-- Layout covers lh_map, lh_ref and lh_phy only, so the sign-off by layout is
-  not met. lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
-  layout with the present constraints. Two lh_csr runs were stopped in
+- Layout covers lh_map and lh_ref only, so the sign-off by layout is not
+  met. lh_phy fails global routing from congestion near its pins once its
+  PHY inputs carry their hold buffers (60 overflows in the best
+  run). lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
+  layout with the present constraints (the lh_ecc run was killed out of
+  memory in detailed routing). Two lh_csr runs were stopped in
   detailed routing to free memory on the shared machine (80% done with 1,994
   violations, and 30% done with 597 violations when the kernel killed it
   out of memory). lh_axi, lh_mit and lh_sched are past the flow's size, and
