@@ -52,8 +52,12 @@ reset, which `lh_top` registers once for each unit instance.
   reads to other banks pass it. Ports whose heads have passed the insertion
   age cap are granted round robin whatever their class, and once a bank holds
   a miss past the age cap, its open row takes at most `AGED_ROW_CAS` (16)
-  more column commands before the bank is closed for it. The scheduler's
-  starvation bound is stated as a number of cycles and checked on every
+  more column commands before the bank is closed for it. A demand ACT claims
+  its row for the kind of its request until that request's column command,
+  so the page policy and misses of the other kind do not close the row
+  before it (a refresh at its bound, a mitigation and a power entry still
+  do). A port that holds four reads of a bank lets other ports' misses take
+  that bank's ACTs first. The scheduler's starvation bound is stated as a number of cycles and checked on every
   request.
 - Every DRAM timing constraint as a programmable counter in controller cycles.
 - All-bank and same-bank refresh, normal and fine-granularity modes,
