@@ -307,7 +307,7 @@ random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
-| mutant rows in CI | every row killed | 37 of 41 live rows killed in 827 s; m022, m023, m024 and m049 found their lines moved by two and did not run, and their rows now give the new lines (see below); m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
+| mutant rows in CI | every row killed | 37 of 41 live rows killed in 827 s; m022, m023, m024 and m049 found their lines moved by two and did not run there; with their rows at the new lines all four are killed (`scripts/mutants.sh run m022 m023 m024 m049`); m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
 | `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | 2,478 s (41.3 minutes) on 8 cores beside two layouts of 2 cores each: lint 266 s and elab 152 s from the start, `make test` 1,724 s, mutants 827 s from 1,651 s, coverage 2 s and formal 370 s after the tests; exit 1 on `top_rh_meter` alone (see below). The time on 2 cores is not known | `.ci/run` |
 
 The run in the table was made on the RTL of this release. `top_rh_meter`
