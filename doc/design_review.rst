@@ -467,8 +467,19 @@ reviewer who had no part in it, and that reading found C4 to C6.
        command, and no term of the starvation bound pays for the second
        run.
      - bound derivation
-     - A claim token that survives the forced close (P2), or a separate
-       term in W for each forced close. Not built.
+     - A claim token that survives the forced close (P2). The bank keeps
+       its claim and its reached limit through the close, and its next
+       ACT opens the claimed row again. A term in W cannot pay instead,
+       because a bank meets one such close per refresh of its rank and
+       each costs (``AGED_ROW_CAS`` + 3) S, 3,629 cycles at the reset
+       values against a refresh interval of 624, so W would be undefined.
+       With the token the refresh term R must also cover the reopening
+       ACTs of the rank. A mitigation close comes only from the trigger of
+       the row's own ACT, three cycles after it, so it never follows the
+       run, but a reopened row in a HEAVY or OVERLAP sub-bank can be
+       sampled and closed again, which the bound covers only in
+       probability. Both gaps are stated in the interface specification
+       (Starvation bound). Not built.
      - none in this release
    * - C6
      - The flop cost of the claim was counted for four per-bank registers

@@ -532,6 +532,22 @@ The bound is loose, because the terms are added rather than overlapped. Its
 purpose is that no request waits without limit, whatever the class, mode and
 rank of the traffic around it.
 
+W does not pay for a claimed row that a refresh at its postponement bound
+closes before the column command of its claim. When the row is opened again,
+its ``AGED_ROW_CAS`` limit starts again, so it can take a second run of column
+commands of the other kind. A bank can meet this once per refresh of its rank,
+about W / I times in one wait, and each time adds (``AGED_ROW_CAS`` + 3) S to
+the wait. At the reset values that is 3,629 cycles against an interval I of
+624 cycles, so no finite W follows from these terms.
+
+A demand ACT that reaches T or is sampled raises its trigger three cycles after
+the ACT. When ``T_RCD`` is 5 or more, the mitigation closes the row before any
+column command to it, and the entry needs a second ACT, which S does not
+include. In a LIGHT sub-bank the trigger frees the row's table entry, so the
+second ACT does not trigger again. In a HEAVY or OVERLAP sub-bank it is sampled
+again with probability p, so the number of such closes in one wait is bounded
+only in probability (k further closes with probability at most p^k).
+
 Address map
 -----------
 
