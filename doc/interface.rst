@@ -540,11 +540,11 @@ about W / I times in one wait, and each time adds (``AGED_ROW_CAS`` + 3) S to
 the wait. At the reset values that is 3,629 cycles against an interval I of
 624 cycles, so no finite W follows from these terms.
 
-A demand ACT that reaches T or is sampled raises its trigger three cycles after
-the ACT. When ``T_RCD`` is 5 or more, the mitigation closes the row before any
-column command to it, and the entry needs a second ACT, which S does not
-include. In a LIGHT sub-bank the trigger frees the row's table entry, so the
-second ACT does not trigger again. In a HEAVY or OVERLAP sub-bank it is sampled
+A demand ACT whose row reaches T, or that is sampled, raises its trigger three
+cycles after the ACT. When ``T_RCD`` is 5 or more, the mitigation closes the row
+before any column command to it, and the entry needs a second ACT, which S does
+not include. In a LIGHT sub-bank the trigger frees the row's table entry, so the
+second ACT cannot reach T again. In a HEAVY or OVERLAP sub-bank it is sampled
 again with probability p, so the number of such closes in one wait is bounded
 only in probability (k further closes with probability at most p^k).
 
