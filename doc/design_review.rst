@@ -475,8 +475,8 @@ reviewer who had no part in it, and that reading found C4 to C6.
        values against a refresh interval of 624, so W would be undefined.
        With the token the refresh term R must also cover the reopening
        ACTs of the rank. A mitigation close comes only from the trigger of
-       the row's own ACT, three cycles after it, so it never follows the
-       run, but a reopened row in a HEAVY or OVERLAP sub-bank can be
+       the row's own ACT (or, at ``T_RC`` below 5, of the ACT before it),
+       three cycles after that ACT, so it never follows the run, but a reopened row in a HEAVY or OVERLAP sub-bank can be
        sampled and closed again, which the bound covers only in
        probability. Both gaps are stated in the interface specification
        (Starvation bound). Not built.
