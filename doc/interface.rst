@@ -686,6 +686,23 @@ times ``T_RFCSB``. A
 write to a shadow while its apply is pending changes the shadow and is taken
 by that apply.
 
+The cycles of an apply are counted from the access cycle of the write to
+``APPLY`` (cycle a). Let q be the first cycle after a in which
+``STATUS.QUIESCENT`` is 1. For an idle block, q is cycle a + 1. The apply
+takes place in cycle q. Its pending bit reads 1 in cycles a + 1 to
+q + 1, and the ports accept no AR or AW in these cycles. The shadow values are
+checked, and copied to the active registers when valid, in cycle q + 1. From
+cycle q + 2 the new values are in force, the pending bit reads 0, the refused
+bit shows the result and the ports accept requests again. After a refused
+apply, ``IRQ_STATUS.APPLY_REFUSED`` reads 1 from cycle q + 2.
+
+A command is on ``m_phyS_cmd0`` in the cycle after the one in which the
+controller chose it. For a timing apply, every command on ``m_phyS_cmd0`` up to
+cycle q + 2 was chosen under the old values, and every command from cycle q + 3
+on is chosen under the new values. When q is a + 1, the last command chosen
+under the old values is on the pins in cycle a + 3, and the new values take
+effect at the pins in cycle a + 4.
+
 Address map (shadowed, group MAP)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1310,22 +1327,32 @@ at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
 normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
 its postponement bound blocks ACT to its target banks until it issues.
 
-A timing apply carries the balance D(t) - R(t) of each rank over. When the
-apply changes ``REF_CTRL.FGR``, the balance is converted at two
-fine-granularity refreshes per normal refresh, with a debt rounded up and a
-credit rounded down. A debt of 5 fine-granularity refreshes becomes 3 normal
-ones, for example, and a credit of 3 becomes 1. The interval in progress at the
-apply ends at its old length. A refresh command issued before the apply counts
-under the old mode. This includes a command on ``m_phyS_cmd0`` up to two
-cycles after the apply, because the controller chose it before the new values
-were in force, and such a command can be a REFSB that follows an apply into
-normal mode. An apply that leaves same-bank mode abandons a set in progress,
-which then does not count, and after an apply into same-bank mode the first set
-starts at index 0. An apply that keeps same-bank mode lets a set in progress
-continue.
-While the balance of a rank lies above the new ``POSTPONE``, its refreshes are
-urgent, and while it lies below minus the new ``PULLIN``, no refresh is
-pulled in. This lasts until the balance is back inside the bounds.
+A timing apply carries each rank's D(t) - R(t) over, converted at two
+fine-granularity refreshes per normal refresh when it changes
+``REF_CTRL.FGR`` (a debt rounded up, a credit rounded down). A debt of 5
+fine-granularity refreshes becomes 3 normal ones, for example, and a credit of
+3 becomes 1. The interval in progress ends at its old length. A refresh command
+issued before the apply counts under the old mode. These are the commands on
+``m_phyS_cmd0`` up to cycle q + 2 of `Apply`_, which the controller chose
+before the new values were in force. Such a command can be a REFSB after an
+apply into normal mode or a REFAB after an apply into same-bank mode, and a
+REFSB of index 3 among them completes its set.
+
+A same-bank set in progress is abandoned, and the next set starts at index 0.
+This holds for every timing apply that is not refused, also for one that keeps
+same-bank mode. The REFSB of an abandoned set do not count, and the first REFSB
+of a rank on ``m_phyS_cmd0`` after cycle q + 2 has index 0. A refused apply
+leaves the refresh state as it was.
+
+While a rank's balance lies outside the new POSTPONE or PULLIN, its refreshes
+are urgent, or its pull-in stops, until it is back inside. Because an abandoned
+set does not count, it can also take the debt of its rank to one above
+``POSTPONE`` at the end of the interval in progress. After an apply that leaves
+a balance outside the new bounds or abandons a set, the bound on that rank is
+relaxed until the first interval end at which its balance lies inside the
+bounds. Until then D(t) - R(t) stays at most one above the larger of the new
+``POSTPONE`` and its lowest value since the apply, and R(t) - D(t) stays at
+most the larger of the new ``PULLIN`` and its value at the apply.
 
 Nominal refresh mode and ``SB_EN`` are chosen in the test configuration so that
 the sequential read target can be met (the reset value of ``REF_CTRL`` selects
