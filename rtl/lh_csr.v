@@ -60,6 +60,7 @@ module lh_csr (
     output wire                      cfg_ref_sb_en,
     output wire [               3:0] cfg_ref_postpone,
     output wire [               3:0] cfg_ref_pullin,
+    output wire                      cfg_timing_epoch,
     output wire [               5:0] cfg_lat_rl,
     output wire [               5:0] cfg_lat_wl,
     output wire [               5:0] cfg_wm_high,
@@ -278,6 +279,7 @@ module lh_csr (
   reg  [          TM_W-1:0] timing_shadow_reg;
   reg  [          TM_W-1:0] timing_shadow_next;
   reg  [          TM_W-1:0] timing_active_reg;
+  reg                       timing_epoch_reg;
   wire [       TM_T8_N-1:0] t8_nonzero;
   wire                      timing_shadow_valid;
   wire [               3:0] ref_bound_max;
@@ -748,6 +750,7 @@ module lh_csr (
       map_col_low_active_reg <= RESET_COL_LOW;
       map_xor_active_reg <= {MAP_XOR_W{1'b0}};
       timing_active_reg <= TM_RESET;
+      timing_epoch_reg <= 1'b0;
     end else begin
       if (map_apply_reg && map_shadow_valid) begin
         map_row_bits_active_reg <= map_row_bits_shadow_next;
@@ -755,8 +758,10 @@ module lh_csr (
         map_col_low_active_reg <= map_col_low_shadow_next;
         map_xor_active_reg <= map_xor_shadow_next;
       end
+      // a valid copy toggles the epoch, so that a unit sees even an apply of unchanged values
       if (timing_apply_reg && timing_shadow_valid) begin
         timing_active_reg <= timing_shadow_next;
+        timing_epoch_reg <= !timing_epoch_reg;
       end
     end
   end
@@ -955,6 +960,7 @@ module lh_csr (
   assign cfg_ref_sb_en = timing_active_reg[TM_SB_EN];
   assign cfg_ref_postpone = timing_active_reg[TM_POSTPONE+:4];
   assign cfg_ref_pullin = timing_active_reg[TM_PULLIN+:4];
+  assign cfg_timing_epoch = timing_epoch_reg;
   assign cfg_lat_rl = timing_active_reg[TM_RL+:6];
   assign cfg_lat_wl = timing_active_reg[TM_WL+:6];
 

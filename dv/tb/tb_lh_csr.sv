@@ -87,6 +87,7 @@ module tb_lh_csr;
   logic cfg_ref_sb_en;
   logic [3:0] cfg_ref_postpone;
   logic [3:0] cfg_ref_pullin;
+  logic cfg_timing_epoch;
   logic [5:0] cfg_lat_rl;
   logic [5:0] cfg_lat_wl;
   logic [5:0] cfg_wm_high;
@@ -123,6 +124,7 @@ module tb_lh_csr;
   logic timing_refused;
   logic mirror_pending_map = 1'b0;
   logic mirror_pending_timing = 1'b0;
+  logic epoch_expected = 1'b0;
   logic mirror_lock = 1'b0;
   logic log_overflow = 1'b0;
   logic [Sub-1:0] ecc_event_valid;
@@ -210,6 +212,7 @@ module tb_lh_csr;
     .cfg_ref_sb_en(cfg_ref_sb_en),
     .cfg_ref_postpone(cfg_ref_postpone),
     .cfg_ref_pullin(cfg_ref_pullin),
+    .cfg_timing_epoch(cfg_timing_epoch),
     .cfg_lat_rl(cfg_lat_rl),
     .cfg_lat_wl(cfg_lat_wl),
     .cfg_wm_high(cfg_wm_high),
@@ -490,6 +493,7 @@ module tb_lh_csr;
     if (cfg_ref_sb_en !== act("REF_CTRL")[1]) bad = {bad, " ref_sb_en"};
     if (cfg_ref_postpone !== act("REF_CTRL")[7:4]) bad = {bad, " ref_postpone"};
     if (cfg_ref_pullin !== act("REF_CTRL")[11:8]) bad = {bad, " ref_pullin"};
+    if (cfg_timing_epoch !== epoch_expected) bad = {bad, " timing_epoch"};
     if (cfg_lat_rl !== act("LAT")[5:0]) bad = {bad, " lat_rl"};
     if (cfg_lat_wl !== act("LAT")[13:8]) bad = {bad, " lat_wl"};
     if (cfg_wm_high !== act("SCHED_WM")[5:0]) bad = {bad, " wm_high"};
@@ -607,6 +611,7 @@ module tb_lh_csr;
     timing_refused = 1'b0;
     mirror_pending_map = 1'b0;
     mirror_pending_timing = 1'b0;
+    epoch_expected = 1'b0;
     mirror_lock = 1'b0;
     ecc_event_valid = '0;
     ecc_event = '0;
@@ -997,6 +1002,7 @@ module tb_lh_csr;
     if (timing) begin
       if (timing_ok) begin
         foreach (reg_kind[addr]) if (reg_kind[addr] == "timing") active[addr] = mirror[addr];
+        epoch_expected = !epoch_expected;
       end else begin
         irq_status |= field("LH_IRQ_APPLY_REFUSED");
       end
