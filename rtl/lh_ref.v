@@ -11,6 +11,7 @@ module lh_ref (
     input  wire                   cfg_ref_sb_en,
     input  wire [            3:0] cfg_ref_postpone,
     input  wire [            3:0] cfg_ref_pullin,
+    input  wire                   cfg_timing_epoch,
     input  wire [           15:0] cfg_rh_window,
     output wire [  `LH_RANKS-1:0] ref_due,
     output wire [  `LH_RANKS-1:0] ref_urgent,
@@ -70,26 +71,30 @@ module lh_ref (
     endcase
   end
 
-  // mode of the previous cycle
+  // mode and apply epoch of the previous cycle
   // The row picker chose the command now on the pins one cycle ago, so it is counted under
   // that mode even when an apply has changed REF_CTRL since.
   reg  fgr_chosen_reg;
   reg  sb_chosen_reg;
+  reg  epoch_chosen_reg;
   wire fgr_change;
-  wire sb_change;
+  wire applied;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fgr_chosen_reg <= 1'b0;
-      sb_chosen_reg  <= 1'b0;
+      fgr_chosen_reg   <= 1'b0;
+      sb_chosen_reg    <= 1'b0;
+      epoch_chosen_reg <= 1'b0;
     end else begin
-      fgr_chosen_reg <= cfg_ref_fgr;
-      sb_chosen_reg  <= sb_mode;
+      fgr_chosen_reg   <= cfg_ref_fgr;
+      sb_chosen_reg    <= sb_mode;
+      epoch_chosen_reg <= cfg_timing_epoch;
     end
   end
 
+  // first cycle of the values of a timing apply
   assign fgr_change = fgr_chosen_reg != cfg_ref_fgr;
-  assign sb_change = sb_chosen_reg != sb_mode;
+  assign applied = epoch_chosen_reg != cfg_timing_epoch;
 
   // per-rank interval, balance, bank index and window count
   // each rank has its own interval timer, because self-refresh exit restarts the accounting of
@@ -176,9 +181,9 @@ module lh_ref (
           balance_next = balance_count;
         end
 
-        // a set in progress is dropped when the mode changes
+        // every apply abandons a set in progress, after counting the command chosen before it
         sb_bank_next = sb_bank_reg;
-        if (!rank_run || sb_change) begin
+        if (!rank_run || applied) begin
           sb_bank_next = {INDEX_W{1'b0}};
         end else if (ref_issue[r]) begin
           sb_bank_next = sb_chosen_reg ? sb_bank_reg + 1'b1 : {INDEX_W{1'b0}};
@@ -200,7 +205,9 @@ module lh_ref (
       assign ref_urgent[r] = rank_run && (balance_view >= postpone);
       assign ref_pull_ok[r] = rank_run && (balance_view > -pullin);
       assign ref_sb[r] = sb_mode;
-      assign ref_sb_bank[r*INDEX_W+:INDEX_W] = sb_mode ? sb_bank_reg : {INDEX_W{1'b0}};
+      // In the first cycle of an apply the picker already chooses under the new values while
+      // sb_bank_reg still holds the abandoned set, so the index shown is 0.
+      assign ref_sb_bank[r*INDEX_W+:INDEX_W] = (sb_mode && !applied) ? sb_bank_reg : {INDEX_W{1'b0}};
 
       // a window ends after cfg_rh_window refreshes, twice that in fgr mode
       assign window_end = rank_run && refresh_done && (window_count_reg >= window_last);

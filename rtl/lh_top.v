@@ -331,6 +331,7 @@ module lh_top (
   wire cfg_ref_sb_en;
   wire [3:0] cfg_ref_postpone;
   wire [3:0] cfg_ref_pullin;
+  wire cfg_timing_epoch;
   wire [5:0] cfg_lat_rl;
   wire [5:0] cfg_lat_wl;
   wire [5:0] cfg_wm_high;
@@ -579,6 +580,7 @@ module lh_top (
       .cfg_ref_sb_en       (cfg_ref_sb_en),
       .cfg_ref_postpone    (cfg_ref_postpone),
       .cfg_ref_pullin      (cfg_ref_pullin),
+      .cfg_timing_epoch    (cfg_timing_epoch),
       .cfg_lat_rl          (cfg_lat_rl),
       .cfg_lat_wl          (cfg_lat_wl),
       .cfg_wm_high         (cfg_wm_high),
@@ -768,6 +770,7 @@ module lh_top (
           .cfg_ref_sb_en       (cfg_ref_sb_en),
           .cfg_ref_postpone    (cfg_ref_postpone),
           .cfg_ref_pullin      (cfg_ref_pullin),
+          .cfg_timing_epoch    (cfg_timing_epoch),
           .cfg_lat_rl          (cfg_lat_rl),
           .cfg_lat_wl          (cfg_lat_wl),
           .cfg_wm_high         (cfg_wm_high),

@@ -89,6 +89,7 @@ module tb_lh_subch;
   logic cfg_ref_sb_en;
   logic [3:0] cfg_ref_postpone;
   logic [3:0] cfg_ref_pullin;
+  logic cfg_timing_epoch = 1'b0;
   logic [5:0] cfg_lat_rl;
   logic [5:0] cfg_lat_wl;
   logic [5:0] cfg_wm_high;
@@ -166,6 +167,7 @@ module tb_lh_subch;
       .cfg_ref_sb_en(cfg_ref_sb_en),
       .cfg_ref_postpone(cfg_ref_postpone),
       .cfg_ref_pullin(cfg_ref_pullin),
+      .cfg_timing_epoch(cfg_timing_epoch),
       .cfg_lat_rl(cfg_lat_rl),
       .cfg_lat_wl(cfg_lat_wl),
       .cfg_wm_high(cfg_wm_high),

@@ -24,14 +24,18 @@
     end
   end
 
-  // The active values change at this negedge, so the command on the pins in this cycle was
-  // chosen under the old ones. The device model follows one cycle later and drops a set in
-  // progress, because it has no notion of an apply.
+  // The active values and the apply epoch change at this negedge, so the command on the pins in
+  // this cycle was chosen under the old ones. The device model follows one cycle later and drops
+  // a set in progress.
+  longint applied_at;
+
   task automatic ref_apply(bit fgr, bit sb_en, int postpone, int pullin);
     cfg_ref_fgr = fgr;
     cfg_ref_sb_en = sb_en;
     cfg_ref_postpone = 4'(postpone);
     cfg_ref_pullin = 4'(pullin);
+    cfg_timing_epoch = !cfg_timing_epoch;
+    applied_at = ref_cycle;
     tick();
     dram.set_refresh(fgr, sb_en, postpone, pullin, int'(cfg_t_refi) * 8, int'(cfg_t_refi2) * 8);
     for (int r = 0; r < RANKS; r++) dram.device.ref_sb_next[r] = 0;
@@ -72,6 +76,54 @@
                        ref_seen_at[r][i]));
   endfunction
 
+  // every REFSB of a rank after the apply, in sets from index 0
+  function automatic void check_sets_after(int r, longint after, string what);
+    int expected;
+    int seen;
+    expected = 0;
+    seen = 0;
+    foreach (ref_seen_op[r][i])
+      if (ref_seen_op[r][i] == int'(`LH_OP_REFSB) && ref_seen_at[r][i] > after) begin
+        if (ref_seen_index[r][i] != expected)
+          fail($sformatf("%s: rank %0d REFSB index %0d at cycle %0d, expected %0d", what, r,
+                         ref_seen_index[r][i], ref_seen_at[r][i], expected));
+        expected = (ref_seen_index[r][i] + 1) % 4;
+        seen++;
+      end
+    if (seen < 8) fail($sformatf("%s: rank %0d has only %0d REFSB after the apply", what, r, seen));
+  endfunction
+
+  // Idle block in same-bank mode. Each round applies the same REF_CTRL at offset -1 to 2 from the
+  // cycle in which the values would change under the REFSB of index 1, 2 or 3 of a set, and the
+  // set in progress must start again at index 0.
+  task automatic mode_ref_apply_keep();
+    longint first;
+    longint second;
+    longint gap;
+    longint at;
+    longint expected;
+
+    dram.set_refresh_check(1'b0);
+    wait_refresh(0, int'(`LH_OP_REFSB), 0, 4000, first);
+    wait_refresh(0, int'(`LH_OP_REFSB), 1, 400, second);
+    gap = second - first;
+    $display("REFSB index 0 to index 1: %0d cycles", gap);
+
+    for (int index = 1; index <= 3; index++)
+      for (int offset = -1; offset <= 2; offset++) begin
+        wait_refresh(0, int'(`LH_OP_REFSB), 0, 4000, at);
+        expected = at + index * gap;
+        while (cycle < expected + offset) tick();
+        $display("index %0d offset %0d: apply of the same values at cycle %0d, REFSB expected at %0d",
+                 index, offset, cycle, expected);
+        ref_apply(1'b1, 1'b1, 4, 4);
+        tick(10 * int'(cfg_t_refi2));
+        for (int r = 0; r < RANKS; r++)
+          check_sets_after(r, applied_at, $sformatf("index %0d offset %0d", index, offset));
+        if (errors != 0) return;
+      end
+  endtask
+
   // Idle block. Each round applies normal mode at offset -1 to 2 from the cycle in which the
   // REFSB of index 1 is expected on the pins, and then same-bank mode again at the same offset
   // from an expected REFAB.
@@ -80,9 +132,13 @@
     longint second;
     longint gap;
     longint at;
-    longint start;
     longint expected;
     int from;
+
+    if ($test$plusargs("keep")) begin
+      mode_ref_apply_keep();
+      return;
+    end
 
     dram.set_refresh_check(1'b0);
     wait_refresh(0, int'(`LH_OP_REFSB), 0, 4000, first);
@@ -95,12 +151,11 @@
       expected = at + gap;
       while (cycle < expected + offset) tick();
       from = ref_seen_at[0].size();
-      start = cycle;
       $display("offset %0d: apply of normal mode at cycle %0d, REFSB index 1 expected at %0d", offset,
                cycle, expected);
       ref_apply(1'b0, 1'b0, 4, 4);
       tick(4 * int'(cfg_t_refi));
-      check_no_refsb(0, from, start, $sformatf("offset %0d into normal mode", offset));
+      check_no_refsb(0, from, applied_at, $sformatf("offset %0d into normal mode", offset));
 
       // a REFAB follows each interval end at a fixed distance once the rank is pulled in
       wait_refresh(0, int'(`LH_OP_REFAB), 0, 2 * int'(cfg_t_refi), first);
