@@ -958,6 +958,7 @@ cfg_t_refi, _refi2     in     16
 cfg_ref_fgr, _sb_en    in     1
 cfg_ref_postpone       in     4
 cfg_ref_pullin         in     4
+cfg_timing_epoch       in     1           toggles at every valid timing copy
 ref_due                out    RANKS       a refresh is owed (D - R at least 1)
 ref_urgent             out    RANKS       D - R has reached POSTPONE
 ref_pull_ok            out    RANKS       a pull-in is allowed (R - D below PULLIN)
@@ -974,6 +975,18 @@ high, its timer, balance, bank index and window count are held at zero, and
 they start again in the cycle in which it falls, as they do at ``run``. The scheduler issues a refresh when ``ref_due`` is set and the banks
 are ready, takes it ahead of demand when ``ref_urgent`` is set, and may issue
 one when only ``ref_pull_ok`` is set and the rank has no queued work.
+
+``lh_csr`` toggles ``cfg_timing_epoch`` in the cycle in which it copies a
+valid timing shadow, so the active values and the epoch change together.
+``lh_ref`` keeps the epoch, FGR and same-bank mode of the previous cycle, and a
+differing epoch marks the first cycle of the new values. The command on the
+pins in that cycle was chosen a cycle earlier, so it is counted with the old
+mode and the old bank index. A REFSB of index 3 there still completes its set.
+In the same cycle the balance is converted when FGR has changed, and the bank
+index is cleared after the count, which abandons a set in progress in every
+mode pair. The row picker already chooses under the new values in that cycle,
+so ``ref_sb_bank`` shows 0 while the epoch differs. A refused apply leaves the
+epoch, and with it the refresh state, unchanged.
 
 lh_phy
 ~~~~~~

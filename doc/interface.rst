@@ -1352,7 +1352,10 @@ a balance outside the new bounds or abandons a set, the bound on that rank is
 relaxed until the first interval end at which its balance lies inside the
 bounds. Until then D(t) - R(t) stays at most one above the larger of the new
 ``POSTPONE`` and its lowest value since the apply, and R(t) - D(t) stays at
-most the larger of the new ``PULLIN`` and its value at the apply.
+most the larger of the new ``PULLIN`` and its value at the apply. A rank
+that can issue only one refresh per interval, for example with same-bank
+refresh and ``T_REFI2`` exactly four times ``T_RFCSB``, can stay at that
+bound from then on.
 
 Nominal refresh mode and ``SB_EN`` are chosen in the test configuration so that
 the sequential read target can be met (the reset value of ``REF_CTRL`` selects
