@@ -771,6 +771,7 @@ cfg_t_refi, cfg_t_refi2        out    16
 cfg_ref_fgr, cfg_ref_sb_en     out    1
 cfg_ref_postpone               out    4
 cfg_ref_pullin                 out    4
+cfg_timing_epoch               out    1
 cfg_lat_rl, cfg_lat_wl         out    6
 cfg_wm_high, cfg_wm_low        out    6
 cfg_age_cap, cfg_ins_age_cap   out    16
