@@ -377,14 +377,17 @@ module lh_axi #(
   );
 
   // nothing outstanding
-  reg idle_reg;
+  // An address taken in this cycle reaches its table only at the edge, so the handshake itself
+  // clears idle, which keeps an apply from taking place with that burst in flight.
+  reg  idle_reg;
+  wire addr_taken = (s_axi_arvalid && s_axi_arready) || (s_axi_awvalid && s_axi_awready);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       idle_reg <= 1'b1;
     end else begin
       idle_reg <= rd_empty && wr_empty && rd_voq_empty && wr_voq_empty && !map_busy &&
-                  !r_busy && !wr_line_valid;
+                  !r_busy && !wr_line_valid && !addr_taken;
     end
   end
 

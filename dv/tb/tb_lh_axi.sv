@@ -1435,7 +1435,7 @@ module tb_lh_axi;
       // idle must be low while a transaction is outstanding
       if (r_outstanding.size() != 0 || b_expect.size() != 0) busy_edges++;
       else busy_edges = 0;
-      if (busy_edges > 2 && idle) fail("idle high with a transaction outstanding");
+      if (busy_edges > 1 && idle) fail("idle high with a transaction outstanding");
 
       // an R burst that stops half way has hung
       if (r_current != null) begin
