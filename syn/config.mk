@@ -72,8 +72,12 @@ export TMPDIR    ?= /tmp
 # The hold buffers of lh_phy's 642 PHY inputs (about 8,200 at the slow corner)
 # sit next to its pins, and at 40% the global router found that edge
 # congested, so lh_phy gets a larger die.
+# The stock ASAP7 routing script takes 25% off every layer's capacity, and with
+# those buffers global routing still overflowed at a utilization of 25%, so
+# lh_phy keeps 95% of each layer.
 ifeq ($(DESIGN_NAME),lh_phy)
 export CORE_UTILIZATION ?= 25
+export FASTROUTE_TCL ?= $(LH_ROOT)/syn/fastroute_lh_phy.tcl
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
