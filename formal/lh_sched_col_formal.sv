@@ -24,6 +24,11 @@ module lh_sched_col_formal (
     input wire                           wq_eligible_any_in,
     input wire                           wq_urgent_any_in,
     input wire                           wq_aged_any_in,
+    input wire                           aged_miss_force_in,
+    input wire                           aged_hit_any_in,
+    input wire                           aged_cas_any_in,
+    input wire                           run_live_in,
+    input wire                           defer_any_in,
     input wire                           merge_hold_in,
     input wire                           merge_any_in,
     input wire [                    1:0] rq_rank_waiting_in,
@@ -68,6 +73,8 @@ module lh_sched_col_formal (
     if (rq_aged_any_in) assume (rq_eligible_any_in);
     if (wq_aged_any_in || wq_urgent_any_in) assume (wq_eligible_any_in);
     if (merge_found_in) assume (merge_any_in);
+    if (aged_miss_force_in || aged_hit_any_in) assume (wq_aged_any_in);
+    if (aged_cas_any_in) assume (aged_hit_any_in && wr_found_in);
   end
 
   wire [`LH_CMD_W-1:0] col_cmd;
@@ -75,6 +82,9 @@ module lh_sched_col_formal (
   wire rq_take;
   wire wr_take;
   wire merge_take;
+  wire run_start;
+  wire run_hold;
+  wire defer_expired;
   wire write_mode;
   wire rank_prefer;
   wire [1:0] rank_hold;
@@ -106,6 +116,11 @@ module lh_sched_col_formal (
       .wq_eligible_any(wq_eligible_any_in),
       .wq_urgent_any(wq_urgent_any_in),
       .wq_aged_any(wq_aged_any_in),
+      .aged_miss_force(aged_miss_force_in),
+      .aged_hit_any(aged_hit_any_in),
+      .aged_cas_any(aged_cas_any_in),
+      .run_live(run_live_in),
+      .defer_any(defer_any_in),
       .merge_hold(merge_hold_in),
       .merge_any(merge_any_in),
       .rq_rank_waiting(rq_rank_waiting_in),
@@ -119,6 +134,9 @@ module lh_sched_col_formal (
       .rq_take(rq_take),
       .wr_take(wr_take),
       .merge_take(merge_take),
+      .run_start(run_start),
+      .run_hold(run_hold),
+      .defer_expired(defer_expired),
       .write_mode(write_mode),
       .rank_prefer(rank_prefer),
       .rank_hold(rank_hold),

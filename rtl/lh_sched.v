@@ -244,6 +244,10 @@ module lh_sched #(
   wire [1:0] wq_rank_waiting;
   wire [BANKS-1:0] rd_allowed;
   wire [BANKS-1:0] wr_allowed;
+  wire [BANKS-1:0] wr_blocked;
+  wire [BANKS-1:0] act_reserved;
+  wire [BANKS-1:0] ref_urgent_bank;
+  wire [BANKS-1:0] owed_bank;
 
   genvar r;
   generate
@@ -252,6 +256,7 @@ module lh_sched #(
       assign rank_hold_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_hold[r]}};
       assign rank_block_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_block[r]}};
       assign rank_cas_block_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{rank_cas_block[r]}};
+      assign ref_urgent_bank[r*`LH_BANKS+:`LH_BANKS] = {`LH_BANKS{ref_urgent[r]}};
       assign ref_issue[r] = ((cmd0_reg[`LH_C_OP+:4] == `LH_OP_REFAB) || (cmd0_reg[`LH_C_OP+:4] == `LH_OP_REFSB)) &&
           (cmd0_reg[`LH_C_RANK] == r);
     end
@@ -261,6 +266,10 @@ module lh_sched #(
   assign rd_allowed = rd_ok & ~closing_rd & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank &
       ~rank_cas_block_bank & {BANKS{~rd_block}};
   assign wr_allowed = wr_ok & ~closing_wr & ~bank_busy & ~rank_closing_bank & ~rank_hold_bank & ~rank_cas_block_bank;
+
+  // what keeps a write from its row or its bank from a demand ACT, other than timing
+  assign wr_blocked = closing_wr | bank_busy | rank_closing_bank | rank_cas_block_bank;
+  assign act_reserved = bank_hold | bank_busy | rank_block_bank | ref_urgent_bank;
 
   // a rank in power-down, self-refresh or an exit delay takes no row command but its power command
   wire [BANKS-1:0] row_act_ok = act_ok & ~rank_block_bank;
@@ -327,7 +336,7 @@ module lh_sched #(
       .cmd0(cmd0_reg),
       .cmd1(cmd1_reg),
       .cas_allowed(rd_allowed),
-      .act_allowed(demand_act_allowed),
+      .act_allowed(demand_act_allowed & ~owed_bank),
       .rank_prefer(rank_prefer),
       .last_group(last_group),
       .release_valid(release_valid),
@@ -352,6 +361,27 @@ module lh_sched #(
       .eligible_any(rq_eligible_any),
       .aged_any(rq_aged_any)
   );
+
+  // banks with a queued read miss, which an aged write miss lets take the ACT first
+  reg [BANKS-1:0] read_miss_reg;
+  reg [BANKS-1:0] read_miss_next;
+  integer e;
+
+  always @(*) begin
+    read_miss_next = {BANKS{1'b0}};
+    for (e = 0; e < `LH_RQ_DEPTH; e = e + 1) begin
+      read_miss_next = read_miss_next |
+          ({{(BANKS - 1) {1'b0}}, rq_valid[e] & ~rq_hit[e]} << rq_bank[e*BANK_IDX_W+:BANK_IDX_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_miss_reg <= {BANKS{1'b0}};
+    end else begin
+      read_miss_reg <= read_miss_next;
+    end
+  end
 
   // port reads leaving the queue, for the insertion stage's bank counts
   assign port_rd_take = rq_take & ~rq_cas_scrub;
@@ -379,6 +409,14 @@ module lh_sched #(
   wire wq_eligible_any;
   wire wq_urgent_any;
   wire wq_aged_any;
+  wire aged_miss_force;
+  wire aged_hit_any;
+  wire aged_cas_any;
+  wire run_live;
+  wire defer_any;
+  wire defer_expired;
+  wire run_start;
+  wire run_hold;
   wire merge_hold;
   wire merge_any;
   wire wq_insert_hit;
@@ -407,17 +445,25 @@ module lh_sched #(
       .count(wq_count),
       .port_count(wq_port_count),
       .cmd0(cmd0_reg),
+      .cmd0_mit(cmd0_mit_reg),
       .cmd1(cmd1_reg),
       .bank_open(bank_open),
       .bank_row(bank_row),
       .wr_allowed(wr_allowed),
       .rd_allowed(rd_allowed),
       .act_allowed(demand_act_allowed),
+      .act_reserved(act_reserved),
+      .read_claim(hold_wr),
+      .wr_blocked(wr_blocked),
+      .read_wait(read_miss_reg),
+      .defer_expired(defer_expired),
       .write_mode(write_mode),
       .rank_prefer(rank_prefer),
       .last_group(last_group),
       .wr_take(wr_take),
       .merge_take(merge_take),
+      .run_start(run_start),
+      .run_hold(run_hold),
       .wr_found(wr_cas_found),
       .wr_addr(wr_cas_addr),
       .merge_found(merge_found),
@@ -442,6 +488,12 @@ module lh_sched #(
       .eligible_any(wq_eligible_any),
       .urgent_any(wq_urgent_any),
       .aged_any(wq_aged_any),
+      .aged_miss_force(aged_miss_force),
+      .aged_hit_any(aged_hit_any),
+      .aged_cas_any(aged_cas_any),
+      .run_live(run_live),
+      .defer_any(defer_any),
+      .owed_bank(owed_bank),
       .merge_hold(merge_hold),
       .merge_any(merge_any),
       .release_valid(release_valid),
@@ -565,6 +617,11 @@ module lh_sched #(
       .wq_eligible_any(wq_eligible_any),
       .wq_urgent_any(wq_urgent_any),
       .wq_aged_any(wq_aged_any),
+      .aged_miss_force(aged_miss_force),
+      .aged_hit_any(aged_hit_any),
+      .aged_cas_any(aged_cas_any),
+      .run_live(run_live),
+      .defer_any(defer_any),
       .merge_hold(merge_hold),
       .merge_any(merge_any),
       .rq_rank_waiting(rq_rank_waiting),
@@ -578,6 +635,9 @@ module lh_sched #(
       .rq_take(rq_take),
       .wr_take(wr_take),
       .merge_take(merge_take),
+      .run_start(run_start),
+      .run_hold(run_hold),
+      .defer_expired(defer_expired),
       .write_mode(write_mode),
       .rank_prefer(rank_prefer),
       .rank_hold(rank_hold),

@@ -29,6 +29,11 @@ module lh_sched_col #(
     input  wire                      wq_eligible_any,
     input  wire                      wq_urgent_any,
     input  wire                      wq_aged_any,
+    input  wire                      aged_miss_force,
+    input  wire                      aged_hit_any,
+    input  wire                      aged_cas_any,
+    input  wire                      run_live,
+    input  wire                      defer_any,
     input  wire                      merge_hold,
     input  wire                      merge_any,
     input  wire [1:0]                rq_rank_waiting,
@@ -42,6 +47,9 @@ module lh_sched_col #(
     output wire                      rq_take,
     output wire                      wr_take,
     output wire                      merge_take,
+    output wire                      run_start,
+    output wire                      run_hold,
+    output wire                      defer_expired,
     output wire                      write_mode,
     output wire                      rank_prefer,
     output wire [1:0]                rank_hold,
@@ -58,6 +66,11 @@ module lh_sched_col #(
   reg [3:0] last_group_reg;
   reg [4:0] stall_reg;
   reg [4:0] read_hold_reg;
+  reg forced_reg;
+  reg run_reg;
+  reg [7:0] run_count_reg;
+  reg [4:0] hit_wait_reg;
+  reg [4:0] defer_wait_reg;
 
   localparam [4:0] STALL_LIMIT = 5'd16;
 
@@ -66,6 +79,18 @@ module lh_sched_col #(
   wire [6:0] wq_count_wide = {{(6 - `LH_WQ_IDX_W) {1'b0}}, wq_count};
   wire mode_run_done = (mode_run_reg >= cfg_rank_run);
   reg write_next;
+  reg aged_turn;
+  reg watermark_turn;
+
+  // An aged write holds write mode only while it can use it: to close its bank or take its ACT,
+  // and as a run over the writes that can issue when it can. A write hit that never becomes
+  // ready in read mode (reads keeping T_RTW open) forces write mode after STALL_LIMIT cycles.
+  wire hit_wait_done = (hit_wait_reg >= STALL_LIMIT) & aged_hit_any;
+  wire run_active = run_reg & run_live & (run_count_reg < cfg_rank_run);
+  wire aged_force = aged_miss_force | aged_cas_any | hit_wait_done | run_active;
+
+  // an aged write miss leaves its bank's ACT to waiting reads for STALL_LIMIT cycles at most
+  assign defer_expired = (defer_wait_reg >= STALL_LIMIT);
 
   // a write mode whose writes cannot issue gives the bus back to ready reads for a while,
   // also when the writes are past the age cap, since staying would not let them issue sooner
@@ -74,16 +99,20 @@ module lh_sched_col #(
 
   always @* begin
     write_next = write_mode_reg;
+    aged_turn = 1'b0;
+    watermark_turn = 1'b0;
     if (write_stalled || read_held) begin
       write_next = 1'b0;
     end else if (rq_aged_any && wq_aged_any) begin
+      aged_turn = 1'b1;
       if (mode_run_done) begin
         write_next = ~write_mode_reg;
       end
     end else if (rq_aged_any) begin
       write_next = 1'b0;
-    end else if (wq_aged_any) begin
+    end else if (aged_force) begin
       write_next = 1'b1;
+      aged_turn = 1'b1;
     end else if (merge_hold) begin
       write_next = 1'b0;
     end else if (wq_urgent_any) begin
@@ -94,10 +123,20 @@ module lh_sched_col #(
       write_next = 1'b0;
     end else if (wq_count_wide >= {1'b0, cfg_wm_high}) begin
       write_next = 1'b1;
+      watermark_turn = 1'b1;
     end else if (wq_count_wide <= {1'b0, cfg_wm_low}) begin
       write_next = 1'b0;
+    end else begin
+      // write mode taken for an aged write is not kept between the watermarks
+      write_next = write_mode_reg & ~forced_reg;
     end
   end
+
+  wire forced_next = write_next & ((aged_turn & ~write_mode_reg) | (forced_reg & ~watermark_turn));
+
+  // forced write run
+  assign run_start = write_next & aged_cas_any & ~run_active;
+  assign run_hold = write_next & (run_start | run_active);
 
   // column choice in the current mode
   wire pick_merge = ~write_mode_reg & merge_found & ~(rq_found & rq_aged) &
@@ -170,8 +209,30 @@ module lh_sched_col #(
       last_group_reg <= 4'd0;
       stall_reg <= 5'd0;
       read_hold_reg <= 5'd0;
+      forced_reg <= 1'b0;
+      run_reg <= 1'b0;
+      run_count_reg <= 8'd0;
+      hit_wait_reg <= 5'd0;
+      defer_wait_reg <= 5'd0;
     end else begin
       write_mode_reg <= write_next;
+      forced_reg <= forced_next;
+      run_reg <= run_hold;
+      if (run_start) begin
+        run_count_reg <= 8'd0;
+      end else if (run_reg && wr_take && run_count_reg != 8'hFF) begin
+        run_count_reg <= run_count_reg + 8'd1;
+      end
+      if (aged_hit_any && !aged_cas_any) begin
+        hit_wait_reg <= hit_wait_done ? hit_wait_reg : hit_wait_reg + 5'd1;
+      end else begin
+        hit_wait_reg <= 5'd0;
+      end
+      if (defer_any && !defer_expired) begin
+        defer_wait_reg <= defer_wait_reg + 5'd1;
+      end else begin
+        defer_wait_reg <= 5'd0;
+      end
       if (write_next != write_mode_reg) begin
         mode_run_reg <= 8'd0;
       end else if ((pick_any || !mode_found) && mode_run_reg != 8'hFF) begin

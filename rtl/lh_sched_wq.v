@@ -28,17 +28,25 @@ module lh_sched_wq #(
     output wire [IDX_W:0]                      count,
     output wire [`LH_PORTS*6-1:0]              port_count,
     input  wire [`LH_CMD_W-1:0]                cmd0,
+    input  wire                                cmd0_mit,
     input  wire [`LH_CMD_W-1:0]                cmd1,
     input  wire [BANKS-1:0]                    bank_open,
     input  wire [BANKS*`LH_ROW_W-1:0]          bank_row,
     input  wire [BANKS-1:0]                    wr_allowed,
     input  wire [BANKS-1:0]                    rd_allowed,
     input  wire [BANKS-1:0]                    act_allowed,
+    input  wire [BANKS-1:0]                    act_reserved,
+    input  wire [BANKS-1:0]                    read_claim,
+    input  wire [BANKS-1:0]                    wr_blocked,
+    input  wire [BANKS-1:0]                    read_wait,
+    input  wire                                defer_expired,
     input  wire                                write_mode,
     input  wire                                rank_prefer,
     input  wire [3:0]                          last_group,
     input  wire                                wr_take,
     input  wire                                merge_take,
+    input  wire                                run_start,
+    input  wire                                run_hold,
     output wire                                wr_found,
     output reg  [`LH_A_W-1:0]                  wr_addr,
     output wire                                merge_found,
@@ -63,6 +71,12 @@ module lh_sched_wq #(
     output wire                                eligible_any,
     output wire                                urgent_any,
     output wire                                aged_any,
+    output wire                                aged_miss_force,
+    output wire                                aged_hit_any,
+    output wire                                aged_cas_any,
+    output wire                                run_live,
+    output wire                                defer_any,
+    output wire [BANKS-1:0]                    owed_bank,
     output wire                                merge_hold,
     output wire                                merge_any,
     output wire [1:0]                          release_valid,
@@ -97,6 +111,10 @@ module lh_sched_wq #(
   reg [DEPTH-1:0]        merge_done_reg;
   reg [DEPTH-1:0]        drop_reg;
   reg [DEPTH-1:0]        scrub_reg;
+  reg [DEPTH-1:0]        yield_reg;
+  reg [DEPTH-1:0]        snapshot_reg;
+  reg [BANKS-1:0]        owed_reg;
+  reg [DEPTH-1:0]        act_bank;
   reg [`LH_A_W-1:0]      addr_reg      [0:DEPTH-1];
   reg [1:0]              port_reg      [0:DEPTH-1];
   reg [`LH_WTAG_W-1:0]   tag_reg       [0:DEPTH-1];
@@ -245,11 +263,55 @@ module lh_sched_wq #(
           ~&line_busy_reg & rd_allowed[addr_reg[i][`LH_A_BANK+:BANK_IDX_W]];
       act_candidate[i] = live[i] & ~hit_reg[i] & act_allowed[addr_reg[i][`LH_A_BANK+:BANK_IDX_W]] &
           (write_mode ? ~(partial_reg[i] & ~merge_issued_reg[i]) :
-                        (partial_reg[i] & ~merge_issued_reg[i] & ~&line_busy_reg));
+                        (partial_reg[i] & ~merge_issued_reg[i] & ~&line_busy_reg &
+                         ~owed_reg[addr_reg[i][`LH_A_BANK+:BANK_IDX_W]]));
       prefer_rank[i] = addr_reg[i][`LH_A_RANK] == rank_prefer;
       class_high[i] = class_reg[i][1];
       class_low[i] = class_reg[i][0];
       other_group[i] = {addr_reg[i][`LH_A_RANK], addr_reg[i][`LH_A_BG+:3]} != last_group;
+    end
+  end
+
+  // aged writes and the forced write run
+  // An aged write miss leaves its bank's ACT to a read miss of the bank, once per write ACT of
+  // the bank and for at most STALL_LIMIT cycles of lh_sched_col. After that the bank is owed to
+  // the writes: reads take no ACT there, and the miss holds write mode until a write ACT, except
+  // while refresh, mitigation or power-down keep the bank.
+  reg act_write_reg;
+  reg [BANKS-1:0] owed_next;
+  reg [DEPTH-1:0] miss_force;
+  reg [DEPTH-1:0] defer;
+  reg [DEPTH-1:0] yield_set;
+  reg [DEPTH-1:0] run_hit;
+  reg [BANK_IDX_W-1:0] entry_bank_idx;
+  wire [DEPTH-1:0] free = live & ~wdep_reg & data_ready;
+  wire [DEPTH-1:0] aged_miss = free & aged_reg & ~hit_reg;
+  wire write_act = row_act & act_write_reg & ~cmd0_mit;
+  wire read_act = row_act & ~act_write_reg & ~cmd0_mit;
+
+  always @* begin
+    owed_next = {BANKS{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      entry_bank_idx = addr_reg[i][`LH_A_BANK+:BANK_IDX_W];
+      defer[i] = aged_miss[i] & act_allowed[entry_bank_idx] & read_wait[entry_bank_idx] & ~yield_reg[i] &
+          ~defer_expired;
+      miss_force[i] = aged_miss[i] & ((bank_open[entry_bank_idx] & ~read_claim[entry_bank_idx]) |
+          (act_allowed[entry_bank_idx] & ~defer[i]) |
+          (yield_reg[i] & ~bank_open[entry_bank_idx] & ~act_reserved[entry_bank_idx]));
+      yield_set[i] = aged_miss[i] & ((act_allowed[entry_bank_idx] & ~write_mode & ~defer[i]) |
+          (read_act & act_bank[i]));
+      run_hit[i] = snapshot_reg[i] & live[i] & hit_reg[i] & ~wr_blocked[entry_bank_idx];
+      owed_next = owed_next | ({{(BANKS - 1) {1'b0}}, yield_reg[i] & aged_miss[i]} << entry_bank_idx);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      act_write_reg <= 1'b0;
+      owed_reg <= {BANKS{1'b0}};
+    end else begin
+      act_write_reg <= write_mode & act_found;
+      owed_reg <= owed_next;
     end
   end
 
@@ -373,7 +435,6 @@ module lh_sched_wq #(
   end
 
   // entries that the ACT in the issue register makes row hits
-  reg [DEPTH-1:0] act_bank;
   reg [DEPTH-1:0] act_row;
 
   always @* begin
@@ -409,6 +470,8 @@ module lh_sched_wq #(
       merge_done_reg <= {DEPTH{1'b0}};
       drop_reg <= {DEPTH{1'b0}};
       scrub_reg <= {DEPTH{1'b0}};
+      yield_reg <= {DEPTH{1'b0}};
+      snapshot_reg <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         addr_reg[i] <= {`LH_A_W{1'b0}};
         port_reg[i] <= 2'd0;
@@ -431,6 +494,8 @@ module lh_sched_wq #(
           merge_done_reg[i] <= 1'b0;
           drop_reg[i] <= 1'b0;
           scrub_reg[i] <= insert_scrub;
+          yield_reg[i] <= 1'b0;
+          snapshot_reg[i] <= 1'b0;
           addr_reg[i] <= insert_addr;
           port_reg[i] <= insert_port;
           tag_reg[i] <= insert_req[`LH_WQ_TAG+:`LH_WTAG_W];
@@ -454,6 +519,18 @@ module lh_sched_wq #(
           if ((release_take_reg && wdep_idx_reg[i] == release_take_idx_reg) ||
               (release_drop_reg && wdep_idx_reg[i] == release_drop_idx_reg)) begin
             wdep_reg[i] <= 1'b0;
+          end
+
+          if (write_act && act_bank[i]) begin
+            yield_reg[i] <= 1'b0;
+          end else if (yield_set[i]) begin
+            yield_reg[i] <= 1'b1;
+          end
+
+          if (run_start) begin
+            snapshot_reg[i] <= wr_candidate[i] & ~wr_take_onehot[i];
+          end else begin
+            snapshot_reg[i] <= snapshot_reg[i] & run_hold & ~wr_take_onehot[i];
           end
 
           if (rd_urgent_onehot[i] || urgent_chain[i]) begin
@@ -687,6 +764,12 @@ module lh_sched_wq #(
   assign eligible_any = |(live & ~wdep_reg & data_ready);
   assign urgent_any = |(live & ~wdep_reg & data_ready & urgent_reg);
   assign aged_any = |(live & aged_reg & ~wdep_reg & data_ready);
+  assign aged_miss_force = |miss_force;
+  assign aged_hit_any = |(free & aged_reg & hit_reg);
+  assign aged_cas_any = |(wr_candidate & aged_reg);
+  assign run_live = |run_hit;
+  assign defer_any = |defer;
+  assign owed_bank = owed_reg;
   assign merge_any = |(live & partial_reg & ~merge_issued_reg & ~wdep_reg) & ~&line_busy_reg;
   assign merge_hold = |(live & partial_reg & pressing & ~wdep_reg &
       ((~merge_issued_reg & {DEPTH{~&line_busy_reg}}) | (merge_issued_reg & ~merge_done_reg)));

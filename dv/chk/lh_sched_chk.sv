@@ -86,7 +86,16 @@ module lh_sched_chk #(
     input logic [RQ-1:0]              rq_aged,
     input logic [RQ-1:0]              rq_rdep,
     input logic [WQ-1:0]              wq_hit,
-    input logic [WQ-1:0]              wq_aged
+    input logic [WQ-1:0]              wq_aged,
+    // forced write run
+    input logic [7:0]                 cfg_rank_run,
+    input logic [BANKS-1:0]           act_allowed,
+    input logic                       run_start,
+    input logic                       run_reg,
+    input logic [WQ-1:0]              snapshot,
+    input logic [BANKS-1:0]           owed_bank,
+    input logic [BANKS-1:0]           read_wait,
+    input logic                       defer_expired
 );
 
   // issue-register decode
@@ -309,6 +318,85 @@ module lh_sched_chk #(
                    col_cas |-> bank_open[col_bank] && bank_row[col_bank*`LH_ROW_W+:`LH_ROW_W] == cas_row)
   else $error("lh_sched_chk: CAS to bank %0d without its row open", col_bank);
 
+  // forced write run
+  logic [WQ-1:0] snapshot_q;
+  logic run_start_q;
+  logic snapshot_hit_q;
+  int run_writes;
+  always @(posedge clk) begin
+    snapshot_q <= snapshot;
+    run_start_q <= run_start;
+    snapshot_hit_q <= |(snapshot & wq_valid & ~wq_drop & wq_hit);
+    if (!rst_n || run_start) run_writes <= 0;
+    else if (run_reg && wr_take) run_writes <= run_writes + 1;
+  end
+
+  a_run_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) (snapshot & ~snapshot_q) != 0 |-> run_start_q)
+  else $error("lh_sched_chk: writes %h joined the run snapshot after its start", snapshot & ~snapshot_q);
+
+  a_run_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) run_writes <= int'(cfg_rank_run) + 1)
+  else $error("lh_sched_chk: write run took %0d writes, RANK_RUN %0d", run_writes, cfg_rank_run);
+
+  a_run_hits :
+  assert property (@(posedge clk) disable iff (!rst_n) run_reg && !run_start_q |-> snapshot_hit_q)
+  else $error("lh_sched_chk: write run held with no row hit left in its snapshot");
+
+  // bank owed to an aged write miss once it has let a read take the ACT, rebuilt from the entries
+  logic [WQ-1:0] model_yield;
+  logic [BANKS-1:0] model_owed;
+  logic [BANKS-1:0] model_owed_next;
+  logic [WQ-1:0] aged_free_miss;
+  logic [WQ-1:0] wq_ready_data;
+  logic [WQ-1:0] model_defer;
+  always_comb begin
+    model_owed_next = '0;
+    for (int i = 0; i < WQ; i++) begin
+      int b;
+      b = int'(wq_addr[i][`LH_A_BANK+:BankIdxW]);
+      wq_ready_data[i] = !wq_partial[i] || wq_merge_done[i];
+      aged_free_miss[i] = wq_valid[i] && !wq_drop[i] && !wq_wdep[i] && wq_ready_data[i] && wq_aged[i] && !wq_hit[i];
+      model_defer[i] = aged_free_miss[i] && act_allowed[b] && read_wait[b] && !model_yield[i] && !defer_expired;
+      if (model_yield[i] && aged_free_miss[i]) model_owed_next[wq_addr[i][`LH_A_BANK+:BankIdxW]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_yield <= '0;
+      model_owed <= '0;
+    end else begin
+      model_owed <= model_owed_next;
+      for (int i = 0; i < WQ; i++)
+        if (wq_insert && wq_free_idx == i) model_yield[i] <= 1'b0;
+        else if (row_op == `LH_OP_ACT && act_write_q && !cmd0_mit && row_bank == int'(wq_addr[i][`LH_A_BANK+:BankIdxW]))
+          model_yield[i] <= 1'b0;
+        else if (aged_free_miss[i] &&
+                 ((act_allowed[wq_addr[i][`LH_A_BANK+:BankIdxW]] && !write_mode && !model_defer[i]) ||
+                  (row_op == `LH_OP_ACT && !act_write_q && !cmd0_mit &&
+                   row_bank == int'(wq_addr[i][`LH_A_BANK+:BankIdxW]))))
+          model_yield[i] <= 1'b1;
+    end
+  end
+
+  logic [BANKS-1:0] model_owed_q;
+  always @(posedge clk) model_owed_q <= model_owed;
+
+  a_owed_match :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_bank == model_owed)
+  else $error("lh_sched_chk: owed banks %h, model %h", owed_bank, model_owed);
+
+  a_owed_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (row_op == `LH_OP_ACT && !cmd0_mit && !act_write_q) |-> !model_owed_q[row_bank])
+  else $error("lh_sched_chk: read ACT to bank %0d owed to an aged write", row_bank);
+
+  cp_run_long :
+  cover property (@(posedge clk) disable iff (!rst_n) run_reg && run_writes >= 2);
+  cp_owed_act :
+  cover property (@(posedge clk) disable iff (!rst_n) |(model_owed & act_allowed));
+
   // insertion order of every entry, writes of a cycle ahead of its read
   longint cycle;
   longint rq_stamp[RQ];
@@ -497,5 +585,13 @@ bind lh_sched lh_sched_chk u_lh_sched_chk (
     .rq_aged(u_rq.aged_reg),
     .rq_rdep(u_rq.rdep_reg),
     .wq_hit(u_wq.hit_reg),
-    .wq_aged(u_wq.aged_reg)
+    .wq_aged(u_wq.aged_reg),
+    .cfg_rank_run(cfg_rank_run),
+    .act_allowed(demand_act_allowed),
+    .run_start(run_start),
+    .run_reg(u_col.run_reg),
+    .snapshot(u_wq.snapshot_reg),
+    .owed_bank(owed_bank),
+    .read_wait(read_miss_reg),
+    .defer_expired(defer_expired)
 );
