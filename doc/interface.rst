@@ -408,8 +408,33 @@ was picked when the limit was reached and, if the row is still claimed (see
 below), the column command that ends the claim. The bank then takes no column
 command until it is closed, and it is closed in the mode (read or write) of a
 waiting aged miss, so the next ACT of the bank goes to the oldest aged miss of
-that queue. While no miss at the bank is past ``AGE_CAP``, this rule does not
-act and open rows are kept for their hits as before.
+that queue, except for the one read ACT that an aged write miss lets pass (see
+below). While no miss at the bank is past ``AGE_CAP``, this rule does not act
+and open rows are kept for their hits as before.
+
+A write past ``AGE_CAP`` holds the subchannel in write mode only while write
+mode serves it. An aged write miss holds write mode while its bank is open with
+a row that is not claimed for reads, so that the row is closed in write mode,
+and while its bank can take an ACT. After each write ACT of a bank, the next
+ACT of the bank is first offered to reads. In the first cycle in which the bank
+can take an ACT the mode can still be read, and while a read miss waits at the
+bank, the aged write miss does not hold write mode for the ACT until a read ACT
+of the bank has issued or 16 cycles have passed. The bank is then owed to the
+writes until its next write ACT. An owed bank takes no read or merge-read ACT,
+and the aged write miss also holds write mode while the bank is closed, unless
+refresh at its bound, mitigation or power-down holds the bank. Reads of a bank
+that another port writes row after row therefore take up to every other ACT of
+that bank.
+
+An aged write hit starts a forced write run in the first cycle in which it can
+issue, or after it has been a hit for 16 cycles without being able to issue.
+The run covers the writes that can issue in that cycle and holds write mode
+while one of them is a row hit that only command timing keeps from issuing. It
+takes at most ``RANK_RUN`` + 1 write commands, which includes writes that are
+not in the run but are picked during it, and it ends earlier when an aged read
+turns the mode or write mode stalls. Write mode that was taken for an aged
+write is not kept between the watermarks afterwards, unless the write queue
+reaches ``SCHED_WM.HIGH`` meanwhile.
 
 A demand ACT claims the row it opens for the kind of column command it was
 issued for. A read ACT and the ACT of a merge read claim it for reads, and a
@@ -492,7 +517,7 @@ the registers as programmed:
 
    S = 5 T_RC + T_RCD + T_WR + T_RTP + T_RTW + T_WTR_L + T_RANK + T_FAW
        + T_CCD_L + 2 RANK_RUN + 34
-   Q = AGE_CAP + (64 + 32) (AGED_ROW_CAS + 3) S
+   Q = AGE_CAP + (64 + 2 · 32) (AGED_ROW_CAS + 3) S
    A = 5 (INS_AGE_CAP + Q) for a read, INS_AGE_CAP + Q for a write
    X = T_CSL + T_CPDED + T_XS + T_XS_DLL + T_XP
    R = 4 (T_RFCSB + T_RP + T_RAS) with same-bank refresh, else T_RFC1 + T_RP + T_RAS
@@ -504,8 +529,10 @@ The terms are derived as follows.
 * Q bounds the time from insertion to the column command. The entry passes
   ``AGE_CAP`` after that many cycles, and from then on no younger entry of its
   queue is picked ahead of it. At most every other entry of the two queues
-  (64 reads and 32 writes) takes an ACT of its bank before it, and each of those
-  rows, like its own, takes at most ``AGED_ROW_CAS`` + 2 column commands of
+  (64 reads and 32 writes) takes an ACT of its bank before it. An aged write
+  miss also lets one read ACT of its bank pass for every write ACT of the bank
+  before its own, which adds at most 32 rows. Each of those rows, like its own,
+  takes at most ``AGED_ROW_CAS`` + 2 column commands of
   hits before the bank is closed (the last one ends a claim). Because a row is
   claimed until the column command of its ACT, every ACT that is not followed
   by a forced close serves an entry. S covers one of these commands: a
@@ -515,7 +542,10 @@ The terms are derived as follows.
   commands of each mode or rank), one ACT window and one CAS gap, the write
   stall and read hold of 16 cycles each with two cycles of issue pipeline, and
   up to four mitigation ACT and PRE pairs that its activate can cause at blast
-  radius 2 (4 ``T_RC``).
+  radius 2 (4 ``T_RC``). A forced write run is the write mode's run, and its
+  one write above ``RANK_RUN``, the 16 cycles that an aged write hit can wait
+  in read mode and the 16 cycles that an aged write miss leaves its ACT to
+  reads are paid from the write stall and read hold.
 * A bounds the time from the head to insertion. A read can be preceded by up to
   four held reads of its port, which are older, and every insertion of the port
   waits at most ``INS_AGE_CAP`` cycles for the insertion age cap. After that,

@@ -64,6 +64,8 @@ module lh_sched_starve_chk (
   localparam int Slots = 1 << `LH_ROB_SLOT_W;
   localparam int Tags = 1 << `LH_WTAG_W;
   localparam int Entries = `LH_RQ_DEPTH + `LH_WQ_DEPTH;
+  // rows of the bank ahead of an aged entry, with one yielded read row per write ACT
+  localparam int RowsAhead = Entries + `LH_WQ_DEPTH;
   localparam int HoldSlots = 4;
   localparam int WriteStall = 34;
 
@@ -88,7 +90,7 @@ module lh_sched_starve_chk (
     service = longint'(cfg_t_rc) + cfg_t_rcd + cfg_t_wr + cfg_t_rtp + cfg_t_rtw + cfg_t_wtr_l +
         cfg_t_rank + cfg_t_faw + cfg_t_ccd_l + 2 * longint'(cfg_rank_run) + WriteStall +
         4 * longint'(cfg_t_rc);
-    queue_bound = longint'(cfg_age_cap) + Entries * (`LH_AGED_ROW_CAS + 3) * service;
+    queue_bound = longint'(cfg_age_cap) + RowsAhead * (`LH_AGED_ROW_CAS + 3) * service;
     rd_head = (HoldSlots + 1) * (longint'(cfg_ins_age_cap) + queue_bound);
     wr_head = longint'(cfg_ins_age_cap) + queue_bound;
     exit_time = longint'(cfg_t_csl) + cfg_t_cpded + cfg_t_xs + cfg_t_xs_dll + cfg_t_xp;
