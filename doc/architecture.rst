@@ -373,16 +373,82 @@ Column pick and write mode
 Column priority is: entries past the age cap, urgent writes, the higher class,
 row hits to a bank group other than the last CAS's, row hits, oldest. Write
 mode starts at the high watermark, when no queued read is free to issue (none is
-queued, or every one waits on a write), for an urgent write, or when a write has
-passed the age cap. It ends at the low watermark, when no queued write has been
-ready for 16 cycles while a read is ready, or when a read has passed the age
-cap. In write mode a demand read may take the column slot in a cycle in which no
-eligible write has its row open, because the writes then wait for row commands
+queued, or every one waits on a write), for an urgent write, or while a write
+past the age cap needs it (see below). It ends at the low watermark, when no
+queued write has been ready for 16 cycles while a read is ready, or when a read
+has passed the age cap. In write mode a demand read may take the column slot
+in a cycle in which no eligible write has its row open, because the writes then wait for row commands
 and the bus would otherwise idle. Its readiness includes the write-to-read
 turnaround, and the next write waits only ``T_RTW``.
 When a read and a write are both past the age cap, the modes alternate in runs
 of at most ``RANK_RUN`` CAS commands. The column picker stays on one rank while
 it has ready CAS commands, and switches after ``RANK_RUN`` commands.
+
+An aged write forces write mode only for the steps that need it, so that a port
+writing one bank row after row does not hold every other bank of the
+subchannel in write mode while its bank precharges. The write queue forms five
+OR reductions of per-entry terms for ``lh_sched_col``:
+
+=====================  =======================================================
+signal                 true when
+=====================  =======================================================
+``defer_any``          an aged free write miss defers its ACT to a read miss
+``aged_miss_force``    an aged free write miss has its bank open with a row
+                       not claimed for reads, or its bank can take an ACT and
+                       it does not defer, or it has yielded and its bank is
+                       closed and not reserved
+``aged_hit_any``       an aged free write hit is queued
+``aged_cas_any``       an aged write is a write CAS candidate
+``run_live``           a snapshot write is a hit whose bank is not blocked
+=====================  =======================================================
+
+A free write waits on no other write and has its data. A bank is blocked for
+``run_live`` by its closing bit, mitigation work or a rank close or CAS block,
+and reserved by a mitigation hold, mitigation work, a rank block or refresh at
+its bound. An aged free miss sets its ``yield_reg`` bit when a read or
+merge-read ACT of its bank is in ``cmd0``, or when its bank can take an ACT in
+read mode and it does not defer. It defers while ``read_miss_reg`` of
+``lh_sched`` (the registered per-bank OR of the queued read misses) shows a read
+miss at the bank, until ``defer_wait_reg`` of ``lh_sched_col`` reaches 16. A
+write ACT of the bank (``cmd0`` holding an ACT picked in write mode from the
+write queue, ``cmd0_mit`` low) clears the bits of the bank. ``owed_reg`` is
+the registered OR of the yielded aged free misses per bank. It masks the read
+queue's ACT candidates and the merge-read ACT candidates of its banks, so an
+aged write miss lets at most one read ACT of its bank pass per write ACT of
+that bank.
+
+The run itself is kept in ``lh_sched_col``. ``run_start`` fires when write mode
+is chosen with ``aged_cas_any`` and no run is active, and loads the write
+queue's ``snapshot_reg`` with the write CAS candidates of that cycle. The run
+stays active while ``run_live`` holds and fewer than ``RANK_RUN`` writes have
+been taken in it. ``run_hold`` keeps the snapshot while write mode continues
+the run, and a taken write leaves it. ``forced_reg`` marks write mode that was
+entered for an aged write, and the watermark hysteresis does not keep such a
+write mode. ``hit_wait_reg`` counts the cycles in which an aged write hit is
+not a CAS candidate and forces write mode at 16, because a steady read stream
+in read mode keeps ``T_RTW`` open and the hit would not otherwise become ready.
+
+==================  ========  ================================================
+register            width     content
+==================  ========  ================================================
+``yield_reg``       WQ depth  the aged miss has left its bank's ACT to reads
+``snapshot_reg``    WQ depth  the write belongs to the current run
+``owed_reg``        BANKS     the bank takes no read or merge-read ACT
+``act_write_reg``   1         the last row pick was a write queue ACT in write
+                              mode (copy of the row picker's)
+``run_reg``         1         a forced write run is in progress
+``run_count_reg``   8         writes taken in the run
+``forced_reg``      1         write mode was entered for an aged write
+``hit_wait_reg``    5         cycles an aged write hit has not been ready
+``defer_wait_reg``  5         cycles an aged write miss has deferred its ACT
+``read_miss_reg``   BANKS     a read miss is queued at the bank
+==================  ========  ================================================
+
+The run state costs 65 flops in ``lh_sched_wq`` and 20 in ``lh_sched_col``, and
+``owed_reg`` and ``read_miss_reg`` take 128 in the full build and 16 in the
+reduced build, 213 and 101 per subchannel in all. Every new term is an OR over
+the queue of a per-entry bank lookup, the same shape as the ACT found bit, and
+the snapshot load is the CAS candidate vector behind one multiplexer.
 
 Every picker (read CAS, read ACT, write CAS, merge read, write ACT) chooses in
 one cycle from the registered queue state to the issue register. The
