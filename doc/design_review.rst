@@ -340,9 +340,14 @@ this release (see the known issues of the README).
      - An aged write forces write mode for one command, so a port that
        writes one bank row after row pays a bus turn for every write.
      - missed target
-     - A forced write run over a capped snapshot of the ready writes.
-       Not built.
-     - ``top_rh_benign_bw_write`` (failing)
+     - An aged write holds write mode only to close its bank, to take its
+       ACT and for a forced write run, and after every write ACT of a bank
+       the next ACT is first offered to that bank's reads (interface
+       specification, Quality of service). Built, but the target is still
+       missed. The benign port keeps 75.8% (65.1% before), and its reads of
+       the attacked bank wait 206 cycles on average (24 alone). Where the
+       rest of their time goes has not been traced.
+     - ``top_rh_attack_bw_write`` and ``top_rh_benign_bw_write`` (failing)
    * - M6
      - The starvation bound charges every entry ahead several full row
        cycles and bus turns, which gives 25 ms at the reset configuration.
@@ -392,9 +397,13 @@ this release (see the known issues of the README).
        idles the bus waiting for the next row, or never ends as new writes
        join it.
      - missed target, starvation
-     - The run starts when the aged write is CAS-ready, covers a capped
-       snapshot and ends when none of it can issue. Not built.
-     - none in this release
+     - The run starts when an aged write is a CAS candidate and covers the
+       candidates of that cycle. It lasts while one of them is a row hit on a
+       bank that is not closing or busy, so a CAS gap or bus turn does not
+       end it and no ACT is waited for. It takes at most ``RANK_RUN`` + 1
+       writes, and no write joins it after its start.
+     - ``a_run_snapshot``, ``a_run_cap``, ``a_run_hits``, ``a_owed_match``
+       and ``a_owed_act`` in ``lh_sched_chk``
    * - P5
      - A master sends W before AW while a map apply refuses AW and waits
        for empty queues, so W data with no descriptor holds the apply.
