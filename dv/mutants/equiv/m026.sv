@@ -28,20 +28,27 @@ module m026_miter #(
     input wire                      wq_eligible_any,
     input wire                      wq_urgent_any,
     input wire                      wq_aged_any,
+    input wire                      aged_miss_force,
+    input wire                      aged_hit_any,
+    input wire                      aged_cas_any,
+    input wire                      run_live,
+    input wire                      defer_any,
     input wire                      merge_hold,
     input wire                      merge_any,
     input wire [1:0]                rq_rank_waiting,
     input wire [1:0]                wq_rank_waiting,
     input wire [BANKS-1:0]          keep_open,
-    input wire [BANKS-1:0]          predict_open
+    input wire [BANKS-1:0]          predict_open,
+    input wire [BANKS-1:0]          hold_rd,
+    input wire [BANKS-1:0]          hold_wr
 );
 
   wire [`LH_CMD_W-1:0] gold_cmd;
   wire [`LH_CMD_W-1:0] gate_cmd;
   wire [`LH_RT_W-1:0] gold_tag;
   wire [`LH_RT_W-1:0] gate_tag;
-  wire [12:0] gold_flags;
-  wire [12:0] gate_flags;
+  wire [13:0] gold_flags;
+  wire [13:0] gate_flags;
 
   lh_sched_col u_gold (
       .clk(clk),
@@ -69,17 +76,27 @@ module m026_miter #(
       .wq_eligible_any(wq_eligible_any),
       .wq_urgent_any(wq_urgent_any),
       .wq_aged_any(wq_aged_any),
+      .aged_miss_force(aged_miss_force),
+      .aged_hit_any(aged_hit_any),
+      .aged_cas_any(aged_cas_any),
+      .run_live(run_live),
+      .defer_any(defer_any),
       .merge_hold(merge_hold),
       .merge_any(merge_any),
       .rq_rank_waiting(rq_rank_waiting),
       .wq_rank_waiting(wq_rank_waiting),
       .keep_open(keep_open),
       .predict_open(predict_open),
+      .hold_rd(hold_rd),
+      .hold_wr(hold_wr),
       .col_cmd(gold_cmd),
       .col_tag(gold_tag),
       .rq_take(gold_flags[0]),
       .wr_take(gold_flags[1]),
       .merge_take(gold_flags[2]),
+      .run_start(gold_flags[11]),
+      .run_hold(gold_flags[12]),
+      .defer_expired(gold_flags[13]),
       .write_mode(gold_flags[3]),
       .rank_prefer(gold_flags[4]),
       .rank_hold(gold_flags[6:5]),
@@ -112,25 +129,32 @@ module m026_miter #(
       .wq_eligible_any(wq_eligible_any),
       .wq_urgent_any(wq_urgent_any),
       .wq_aged_any(wq_aged_any),
+      .aged_miss_force(aged_miss_force),
+      .aged_hit_any(aged_hit_any),
+      .aged_cas_any(aged_cas_any),
+      .run_live(run_live),
+      .defer_any(defer_any),
       .merge_hold(merge_hold),
       .merge_any(merge_any),
       .rq_rank_waiting(rq_rank_waiting),
       .wq_rank_waiting(wq_rank_waiting),
       .keep_open(keep_open),
       .predict_open(predict_open),
+      .hold_rd(hold_rd),
+      .hold_wr(hold_wr),
       .col_cmd(gate_cmd),
       .col_tag(gate_tag),
       .rq_take(gate_flags[0]),
       .wr_take(gate_flags[1]),
       .merge_take(gate_flags[2]),
+      .run_start(gate_flags[11]),
+      .run_hold(gate_flags[12]),
+      .defer_expired(gate_flags[13]),
       .write_mode(gate_flags[3]),
       .rank_prefer(gate_flags[4]),
       .rank_hold(gate_flags[6:5]),
       .last_group(gate_flags[10:7])
   );
-
-  assign gold_flags[12:11] = 2'b00;
-  assign gate_flags[12:11] = 2'b00;
 
   // both copies start from reset
   reg reset_seen = 1'b0;
@@ -141,7 +165,8 @@ module m026_miter #(
 
   // the queues take no entry until init done, which does not fall again
   always @(*) begin
-    if (!run) assume (!rq_found && !merge_found && !wr_found);
+    if (!run) assume (!rq_found && !merge_found && !wr_found && !aged_miss_force && !aged_hit_any && !aged_cas_any
+        && !run_live && !defer_any);
     if (reset_seen) assert ({gold_cmd, gold_tag, gold_flags} == {gate_cmd, gate_tag, gate_flags});
   end
 
