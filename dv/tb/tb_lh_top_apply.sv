@@ -1,5 +1,7 @@
   // scheduler progress, latency applies, refresh across applies and temp_rate skew
   localparam int RefreshSlack = 16;
+  // an apply written in access cycle a to an idle block is in force at the PHY pins from cycle a + 4
+  localparam int ApplyPinDelay = 4;
   localparam int AgedRowCas = 16;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
 
@@ -127,8 +129,8 @@
     int debt_low;
     int carry_kind;
     int set_next;
-    int postpone_limit;
-    int pullin_limit;
+    bit relaxed;
+    int lowest_debt;
     int segment;
     int index;
     int found;
@@ -148,8 +150,8 @@
     debt_low = 0;
     carry_kind = 0;
     set_next = 0;
-    postpone_limit = mode.postpone;
-    pullin_limit = mode.pullin;
+    relaxed = 1'b0;
+    lowest_debt = 0;
     index = 0;
     worst_debt = 0;
     worst_credit = 0;
@@ -184,23 +186,24 @@
         carry_kind = 0;
         recent.push_back(next_end);
         next_end += next_interval;
-        if (-debt < pullin_limit) pullin_limit = (-debt > mode.pullin) ? -debt : mode.pullin;
+        if (relaxed && debt <= mode.postpone && -debt_low <= mode.pullin) relaxed = 1'b0;
         continue;
       end
 
       // postpone bound
       if (t == late_at) begin
         int late_debt;
+        int postpone_limit;
         void'(recent.pop_front());
         late_debt = debt_low - recent.size();
         if (late_debt > worst_debt) worst_debt = late_debt;
+        postpone_limit = mode.postpone;
+        if (relaxed) postpone_limit = 1 + ((lowest_debt > mode.postpone) ? lowest_debt : mode.postpone);
         if (late_debt > postpone_limit) begin
           found++;
           if (report)
             $display("ERROR subchannel %0d rank %0d cycle %0d: %0d refreshes owed, limit %0d (POSTPONE %0d)", sub,
                      rank, t, late_debt, postpone_limit, mode.postpone);
-        end else if (late_debt < postpone_limit) begin
-          postpone_limit = (late_debt > mode.postpone) ? late_debt : mode.postpone;
         end
         continue;
       end
@@ -220,10 +223,13 @@
         mode = next_mode;
         segment++;
         next_interval = mode.interval;
+
+        // the bound stays relaxed until an interval end finds the balance inside it
+        if (set_next != 0 || debt > mode.postpone || -debt_low > mode.pullin) begin
+          relaxed = 1'b1;
+          lowest_debt = debt_low - int'(recent.size());
+        end
         set_next = 0;
-        postpone_limit = (debt_low - int'(recent.size()) > mode.postpone) ? debt_low - int'(recent.size()) :
-            mode.postpone;
-        pullin_limit = (-debt > mode.pullin) ? -debt : mode.pullin;
         continue;
       end
 
@@ -261,19 +267,18 @@
           end
           counted = 1'b1;
         end
+        // a credit beyond PULLIN left by an apply is legal, a refresh pulled in beyond it is not
         if (counted) begin
           debt--;
           debt_low--;
           if (-debt > worst_credit) worst_credit = -debt;
-          if (-debt > pullin_limit) begin
+          if (-debt > mode.pullin) begin
             found++;
             if (report)
-              $display("ERROR subchannel %0d rank %0d cycle %0d: %0d refreshes ahead, limit %0d (PULLIN %0d)", sub,
-                       rank, t, -debt, pullin_limit, mode.pullin);
+              $display("ERROR subchannel %0d rank %0d cycle %0d: refresh pulled in to %0d ahead (PULLIN %0d)", sub,
+                       rank, t, -debt, mode.pullin);
           end
-          if (debt_low - int'(recent.size()) < postpone_limit)
-            postpone_limit = (debt_low - int'(recent.size()) > mode.postpone) ? debt_low - int'(recent.size()) :
-                mode.postpone;
+          if (debt_low - int'(recent.size()) < lowest_debt) lowest_debt = debt_low - int'(recent.size());
         end
       end
     end
@@ -675,7 +680,7 @@
           access = refresh_last_at[0][0] + set_gap - 2 + offset;
         end
         apb_write_at(`LH_REG_APPLY, APPLY_TIMING, access);
-        refresh_modes.push_back(refresh_mode(access + 2, 0, 0, 4, 4, T_REFI_RESET));
+        refresh_modes.push_back(refresh_mode(access + ApplyPinDelay, 0, 0, 4, 4, T_REFI_RESET));
         wait_apply(200, done, cleared_at, pending_at);
         $display("%s: apply into normal mode at cycle %0d, REFSB %0d at %0d", test_name("ref_apply_mode"), access,
                  refresh_last_bank[0][0], refresh_last_at[0][0]);
@@ -687,11 +692,25 @@
         if (sweep == "into_normal") access = refresh_last_at[0][0] + 100;
         else access = refresh_last_at[0][0] + gap - 2 + offset;
         apb_write_at(`LH_REG_APPLY, APPLY_TIMING, access);
-        refresh_modes.push_back(refresh_mode(access + 2, 1, 1, 4, 4, T_REFI2_RESET));
+        refresh_modes.push_back(refresh_mode(access + ApplyPinDelay, 1, 1, 4, 4, T_REFI2_RESET));
         wait_apply(200, done, cleared_at, pending_at);
         $display("%s: apply into same-bank mode at cycle %0d, REFAB %0d cycles apart", test_name("ref_apply_mode"),
                  access, gap);
         wait_refresh(0, 0, 1'b1, 3, 4000, seen);
+        wait_refresh(0, 0, 1'b1, 3, 4000, seen);
+      end
+
+      // applies that keep same-bank mode, written between the REFSB of index 1 and 2
+      for (int offset = 0; offset < 3; offset++) begin
+        longint access;
+        wait_refresh(0, 0, 1'b1, 1, 4000, seen);
+        access = refresh_last_at[0][0] + 4 + offset * (set_gap / 3);
+        apb_write_at(`LH_REG_APPLY, APPLY_TIMING, access);
+        refresh_modes.push_back(refresh_mode(access + ApplyPinDelay, 1, 1, 4, 4, T_REFI2_RESET));
+        wait_apply(200, done, cleared_at, pending_at);
+        wait_refresh(0, 0, 1'b1, -1, 4000, seen);
+        $display("%s: apply keeping same-bank mode at cycle %0d, next REFSB of index %0d at %0d",
+                 test_name("ref_apply_mode"), access, refresh_last_bank[0][0], refresh_last_at[0][0]);
         wait_refresh(0, 0, 1'b1, 3, 4000, seen);
       end
       repeat (2000) @(negedge clk);
@@ -723,6 +742,7 @@
       end
     endtask
 
+    // The traffic has stopped, so the apply is written to a quiescent block and its cycle q is a + 1.
     task automatic apply_under_traffic(bit fgr, bit sb_en, int postpone, int pullin, int interval);
       longint access;
       longint cleared_at;
@@ -730,20 +750,22 @@
       bit done;
       int owed_requested;
       int owed_taken;
+      void'(check_refresh_rank(0, 0, cycle, 1'b0, owed_requested));
       apb_set(`LH_REG_REF_CTRL, ref_ctrl(fgr, sb_en, postpone, pullin));
+      wait_idle(20000);
+      wait_quiescent(20000);
       access = cycle + 2;
-      void'(check_refresh_rank(0, 0, access, 1'b0, owed_requested));
       apb_write_at(`LH_REG_APPLY, APPLY_TIMING, access);
+      refresh_modes.push_back(refresh_mode(access + ApplyPinDelay, fgr, sb_en, postpone, pullin, interval));
       wait_apply(20000, done, cleared_at, pending_at);
-      // the apply took place between the two STATUS reads, and refreshes there are counted under the new mode
-      refresh_modes.push_back(refresh_mode(pending_at + 1, fgr, sb_en, postpone, pullin, interval));
-      foreach (refresh_log[i])
-        if (refresh_log[i].at > pending_at && refresh_log[i].at <= cleared_at)
-          $display("note: refresh command in cycle %0d, inside the apply window %0d to %0d", refresh_log[i].at,
-                   pending_at, cleared_at);
-      void'(check_refresh_rank(0, 0, pending_at, 1'b0, owed_taken));
-      $display("%s: apply to FGR %0d SB_EN %0d POSTPONE %0d PULLIN %0d requested at cycle %0d with %0d owed, taken near %0d with %0d owed",
-               test_name("ref_apply_balance"), fgr, sb_en, postpone, pullin, access, owed_requested, cleared_at, owed_taken);
+      if (pending_at >= access + 3) begin
+        errors++;
+        $display("ERROR TIMING_PENDING still set in cycle %0d after an apply to a quiescent block in cycle %0d",
+                 pending_at, access);
+      end
+      void'(check_refresh_rank(0, 0, access + ApplyPinDelay - 1, 1'b0, owed_taken));
+      $display("%s: apply to FGR %0d SB_EN %0d POSTPONE %0d PULLIN %0d with %0d owed when traffic stopped, written in cycle %0d with %0d owed",
+               test_name("ref_apply_balance"), fgr, sb_en, postpone, pullin, owed_requested, access, owed_taken);
     endtask
 
     // the refresh balance carried across applies between fine granularity and normal mode under traffic
