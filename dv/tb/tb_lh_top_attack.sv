@@ -67,6 +67,59 @@
       end
     end
 
+  // ACTs of the attacked sub-bank in each tracker window of subchannel 0 rank 0, by source
+  localparam int SOURCE_BENIGN = 0;
+  localparam int SOURCE_ATTACK = 1;
+  localparam int SOURCE_MITIGATION = 2;
+  longint window_acts[longint][3];
+  int window_row_acts[longint][int];
+  bit window_heavy[longint];
+
+  always @(posedge clk)
+    if (rst_n && attack_timing && rh_window > 0 && phy_cmd0[0][3:0] == `LH_OP_ACT) begin
+      longint key;
+      longint window;
+      int row;
+      int source;
+      key = act_key(0, phy_cmd0[0]);
+      row = int'(key & 'hffff);
+      if (bank_key(key) == attack_bank && row < SUB_BANK_ROWS) begin
+        window = refresh_sets[0][0] / rh_window;
+        if (dut.g_sub[0].u_subch.cmd0_mit) source = SOURCE_MITIGATION;
+        else if (demand_port.exists(key) && demand_port[key] == 1) source = SOURCE_ATTACK;
+        else source = SOURCE_BENIGN;
+        if (!window_acts.exists(window)) begin
+          window_acts[window] = '{default: 0};
+          window_heavy[window] = 1'b0;
+        end
+        window_acts[window][source]++;
+        if (source == SOURCE_ATTACK) window_row_acts[window][row]++;
+        if (tb_rh_sb_mode(0, 0, 1, 0, row) != 0) window_heavy[window] = 1'b1;
+      end
+    end
+
+  function automatic void attack_windows_report(string name, string title);
+    foreach (window_acts[w]) begin
+      int fewest;
+      int most;
+      string state;
+      fewest = -1;
+      most = 0;
+      foreach (window_row_acts[w][row]) begin
+        if (fewest < 0 || window_row_acts[w][row] < fewest) fewest = window_row_acts[w][row];
+        if (window_row_acts[w][row] > most) most = window_row_acts[w][row];
+      end
+      state = "LIGHT throughout";
+      if (window_heavy[w]) state = "sampled";
+      $display("ATTACK %s %s window %0d: %0d attacker ACTs over %0d rows (%0d to %0d a row), %0d other demand ACTs, %0d mitigation ACTs, %s",
+               name, title, w, window_acts[w][SOURCE_ATTACK], window_row_acts[w].num(), fewest < 0 ? 0 : fewest,
+               most, window_acts[w][SOURCE_BENIGN], window_acts[w][SOURCE_MITIGATION], state);
+    end
+    window_acts.delete();
+    window_row_acts.delete();
+    window_heavy.delete();
+  endfunction
+
   function automatic void attack_counts_clear();
     latency_sum = '{default: 0};
     latency_count = '{default: 0};
@@ -101,40 +154,57 @@
   // benign port beside a many-sided attack at T 256, L 4 and REFS 4
   class attack_modes;
 
-    task automatic run_rh_attack_bandwidth(string name, bit sequential, bit writes, real target);
-      string titles[2] = '{"alone", "attacked"};
+    task automatic run_rh_attack_bandwidth(string name, bit sequential, bit writes, real target,
+                                           bit metered_span = 1'b0, int benign_depth = 24);
+      string titles[3] = '{"alone", "attacked", "metered"};
       longint window;
       longint warmup;
-      longint bytes[2];
+      longint bytes[3];
       int seed;
+      int threshold;
       int spill;
+      int refs;
+      int rows;
       int depth;
-      int counts[2][6];
+      int outstanding;
+      int spans;
+      int counts[3][6];
+      int after[6];
+      int attacked_to_heavy;
       bit metered;
       real percent;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       if (!$value$plusargs("window=%d", window)) window = 19968;
       if (!$value$plusargs("warmup=%d", warmup)) warmup = 1248;
+      if (!$value$plusargs("threshold=%d", threshold)) threshold = 256;
       if (!$value$plusargs("spill=%d", spill)) spill = 4;
+      if (!$value$plusargs("refs=%d", refs)) refs = 4;
+      if (!$value$plusargs("rows=%d", rows)) rows = 28;
       if (!$value$plusargs("depth=%d", depth)) depth = 24;
+      if (!$value$plusargs("attack_outstanding=%d", outstanding)) outstanding = depth;
       metered = $test$plusargs("metered");
+      spans = metered_span ? 3 : 2;
+      attacked_to_heavy = 0;
       void'($urandom(seed));
       watchdog = 2000000;
 
-      rh_configure(1, 256, spill, 16384, 4);
+      rh_configure(1, threshold, spill, 16384, refs);
       rh_watch = 1'b1;
       watch_bank = row_key(0, 0, 1, 0, 0);
       attack_bank = watch_bank;
       wait_boundaries(3, 200000);
-      if (metered) rh_metering(4096, 16, 16);
-      many_sided(1, 6000, 28, 2);
+      if (metered) rh_metering(BENIGN_METER_IVL, BENIGN_METER_BUDGET, BENIGN_THROTTLE_INTERVAL);
+      many_sided(1, 6000, rows, 2);
       attack_writes[1] = writes;
-      agents[0].max_reads = depth;
-      agents[1].max_reads = depth;
-      agents[1].max_writes = depth;
+      agents[0].max_reads = benign_depth;
+      agents[1].max_reads = outstanding;
+      agents[1].max_writes = outstanding;
+      $display("ATTACK %s: T %0d, L %0d, REFS %0d, %0d rows, %0d queued and %0d outstanding, window %0d cycles",
+               test_name(name), threshold, spill, refs, rows, depth, outstanding, window);
 
-      for (int span = 0; span < 2; span++) begin
+      for (int span = 0; span < spans; span++) begin
         longint start;
+        if (span == 2) rh_metering(BENIGN_METER_IVL, BENIGN_METER_BUDGET, BENIGN_THROTTLE_INTERVAL);
         attack_modes_read(counts[span]);
         background_on = 1'b1;
         fork
@@ -158,30 +228,33 @@
         attack_timing = 1'b0;
         bytes[span] = agents[0].read_bytes - start;
         attack_counts_report(test_name(name), titles[span], window);
+        attack_windows_report(test_name(name), titles[span]);
         if (span > 0) stop_attack(1, 20000);
         stop_background(50000);
+        attack_modes_read(after);
+        $display("ATTACK %s tracker over the %s span: %0d count and %0d sampled mitigations, %0d mitigation ACTs, %0d to HEAVY",
+                 test_name(name), titles[span], after[0] - counts[span][0], after[1] - counts[span][1],
+                 after[2] - counts[span][2], after[3] - counts[span][3]);
+        if (span > 0) attacked_to_heavy += after[3] - counts[span][3];
       end
       attack_writes[1] = 1'b0;
-      if (metered) rh_metering('h10000, 0, 16);
+      if (metered || metered_span) rh_metering('h10000, 0, 16);
       rh_report(name);
       wait_report(test_name(name));
 
-      begin
-        int after[6];
-        attack_modes_read(after);
-        $display("ATTACK %s tracker over the attacked span: %0d count and %0d sampled mitigations, %0d mitigation ACTs, %0d to HEAVY",
-                 test_name(name), after[0] - counts[1][0], after[1] - counts[1][1], after[2] - counts[1][2],
-                 after[3] - counts[1][3]);
+      $display("benign port: %0d bytes alone, %0d beside the attack%s in %0d cycles", bytes[0], bytes[1],
+               metered_span ? $sformatf(" and %0d beside the metered attack", bytes[2]) : "", window);
+      for (int span = 1; span < spans; span++) begin
+        percent = 100.0 * real'(bytes[span]) / real'(bytes[0]);
+        $display("BANDWIDTH %s seed %0d%s %0.1f%% target %0.1f%%", test_name(name), seed,
+                 (metered || span == 2) ? string'(" metered") : string'(""), percent, target);
+        if (percent < target) begin
+          errors++;
+          $display("ERROR benign port keeps %0.1f%% of its bandwidth beside the %s attack, target %0.1f%%", percent,
+                   titles[span], target);
+        end
       end
-      percent = 100.0 * real'(bytes[1]) / real'(bytes[0]);
-      $display("benign port: %0d bytes alone and %0d beside the attack in %0d cycles", bytes[0], bytes[1], window);
-      $display("BANDWIDTH %s seed %0d%s %0.1f%% target %0.1f%%", test_name(name), seed, metered ? " metered" : "",
-               percent, target);
-      if (percent < target) begin
-        errors++;
-        $display("ERROR benign port keeps %0.1f%% of its bandwidth, target %0.1f%%", percent, target);
-      end
-      if (!writes && rh_to_heavy == 0) begin
+      if (!writes && attacked_to_heavy == 0) begin
         errors++;
         $display("ERROR the attack never took its sub-bank to HEAVY");
       end
