@@ -106,30 +106,65 @@
     end
   endtask
 
+  // ACTs of the two aged rows of bank 0 of bank group 0, rank 0
+  bit pair_watch;
+  int pair_acts[2];
+
+  always @(posedge clk)
+    if (rst_n && pair_watch && m_phy_cmd0[`LH_C_PHASE-1:`LH_C_OP] == `LH_OP_ACT && m_phy_cmd0[`LH_C_RANK] == 0 &&
+        m_phy_cmd0[`LH_C_BANK-1:`LH_C_BG] == 0 && m_phy_cmd0[`LH_C_ROW-1:`LH_C_BANK] == 0) begin
+      if (m_phy_cmd0[`LH_C_COL-1:`LH_C_ROW] == 10) pair_acts[0]++;
+      if (m_phy_cmd0[`LH_C_COL-1:`LH_C_ROW] == 20) pair_acts[1]++;
+    end
+
+  longint streams_end;
+
+  function automatic void stream_done();
+    if (ports_done == 0) streams_end = cycle;
+    ports_done++;
+  endfunction
+
   // +offset sets the stream cycles before the first pair, +pairs the number of pairs in turn,
-  // and +writers 2 adds port 1 to the writes of row 10
+  // +writers 2 adds port 1 to the writes of row 10, +stream the lines of each stream and
+  // +limit the wait allowed to an aged request. +turnaround sets T_WTR_S, T_WTR_L and T_RTW. A
+  // turnaround longer than the rank run keeps the bus away from the opener's kind while the
+  // other kind streams hits to its row.
   task automatic mode_aged_pair();
     int offset;
     int pairs;
     int writers;
     int streams;
+    int stream_lines;
+    int limit;
+    int turnaround;
     if (!$value$plusargs("offset=%d", offset)) offset = 300;
     if (!$value$plusargs("pairs=%d", pairs)) pairs = 6;
     if (!$value$plusargs("writers=%d", writers)) writers = 1;
+    if (!$value$plusargs("stream=%d", stream_lines)) stream_lines = 1500;
+    if (!$value$plusargs("limit=%d", limit)) limit = 2000;
+    if ($value$plusargs("turnaround=%d", turnaround)) begin
+      cfg_t_wtr_s = 8'(turnaround);
+      cfg_t_wtr_l = 8'(turnaround);
+      cfg_t_rtw = 8'(turnaround);
+    end
+    $display("aged_pair: AGE_CAP %0d, RANK_RUN %0d, T_RCD %0d, T_WTR_L %0d, T_RTW %0d", cfg_age_cap, cfg_rank_run,
+             cfg_t_rcd, cfg_t_wtr_l, cfg_t_rtw);
     streams = writers + 1;
     ports_done = 0;
+    streams_end = -1;
+    pair_watch = 1'b1;
     fork
       begin
-        stream_port(2, 1'b1, 10, 1500);
-        ports_done++;
+        stream_port(2, 1'b1, 10, stream_lines);
+        stream_done();
       end
       begin
-        stream_port(3, 1'b0, 20, 1500);
-        ports_done++;
+        stream_port(3, 1'b0, 20, stream_lines);
+        stream_done();
       end
       if (writers > 1) begin
-        stream_port(1, 1'b1, 10, 1500);
-        ports_done++;
+        stream_port(1, 1'b1, 10, stream_lines);
+        stream_done();
       end
     join_none
     tick(offset);
@@ -142,20 +177,31 @@
       aged_write = add_write(1, make_addr(0, 0, 0, 20, 96 + k), 0, 1'b0, random_line(), '1);
       wait_read_inserted(aged_read);
       wait_write_inserted(aged_write);
+      pair_acts = '{0, 0};
       while ((aged_read.issue < 0 || aged_write.issue < 0) &&
-             cycle <= aged_read.ins + 2000 && cycle <= aged_write.ins + 2000)
+             cycle <= aged_read.ins + limit && cycle <= aged_write.ins + limit)
         tick();
       read_wait = aged_read.issue < 0 ? -1 : aged_read.issue - aged_read.ins;
       write_wait = aged_write.issue < 0 ? -1 : aged_write.issue - aged_write.ins;
-      $display("aged_pair %0d: read inserted %0d RD after %0d cycles, write inserted %0d WR after %0d cycles (-1: none within 2000)",
-               k, aged_read.ins, read_wait, aged_write.ins, write_wait);
-      if (read_wait < 0 || read_wait > 2000)
-        fail($sformatf("aged_pair %0d: the aged read had no RD within 2000 cycles", k));
-      if (write_wait < 0 || write_wait > 2000)
-        fail($sformatf("aged_pair %0d: the aged write had no WR within 2000 cycles", k));
+      $display("aged_pair %0d: read inserted %0d RD after %0d cycles, write inserted %0d WR after %0d cycles (-1: none within %0d), %0d ACTs of row 10 and %0d of row 20, %0d streams done",
+               k, aged_read.ins, read_wait, aged_write.ins, write_wait, limit, pair_acts[0], pair_acts[1],
+               ports_done);
+      if (read_wait < 0 || read_wait > limit)
+        fail($sformatf("aged_pair %0d: the aged read had no RD within %0d cycles", k, limit));
+      if (write_wait < 0 || write_wait > limit)
+        fail($sformatf("aged_pair %0d: the aged write had no WR within %0d cycles", k, limit));
+
+      // served only once a stream ran out, so a longer stream would hold it without limit
+      if (streams_end >= 0 && aged_read.issue > streams_end)
+        fail($sformatf("aged_pair %0d: the aged read had its RD only after a stream ended in cycle %0d", k,
+                       streams_end));
+      if (streams_end >= 0 && aged_write.issue > streams_end)
+        fail($sformatf("aged_pair %0d: the aged write had its WR only after a stream ended in cycle %0d", k,
+                       streams_end));
       if (errors != 0) return;
       tick(37 * k);
     end
+    pair_watch = 1'b0;
     while (ports_done < streams) tick();
     drain("aged_pair", 20000);
   endtask
