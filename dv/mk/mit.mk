@@ -1,6 +1,9 @@
 # mitigation queues against the reference model in the testbench
 MIT_SRC := dv/tb/tb_lh_mit.sv $(RTLDIR)/lh_mit.v
-MIT_FLAGS := -CFLAGS -O1
+# The line points of the unrolled banks are registered in one function of about 24,000 lines,
+# which gcc took 1,400 CPU seconds to compile at -O1. Split, and with the __Slow files left
+# unoptimized as in the common flags, the build takes about 80 CPU seconds.
+MIT_FLAGS := --output-split-cfuncs 1000
 
 $(eval $(call vtest,lh_mit_random,tb_lh_mit,$(MIT_SRC),+mode=random +seed=81,$(MIT_FLAGS)))
 
