@@ -235,9 +235,11 @@ build_and_run() {
   [ -n "$line" ] || { echo NOTEST; return; }
   read -r _ bin args <<< "$line"
   if ! build_binary "$bin" "$rtldir" "$build" "$log.build"; then
+    touch "$build/done"
     echo NOBUILD
     return
   fi
+  touch "$build/done"
   # shellcheck disable=SC2086
   (
     ulimit -t "$TIMEOUT"
@@ -288,7 +290,7 @@ baseline() {
 }
 
 run_one() {
-  local id=$1 row unit file line kind old new test dir result
+  local id=$1 row unit file line kind old new test dir result leader
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$TABLE")
   [ -n "$row" ] || { echo "$id UNKNOWN"; return; }
   IFS=$'\t' read -r _ unit file line kind old new test <<< "$row"
@@ -313,6 +315,12 @@ run_one() {
       $(sed "s|^rtl/|$dir/rtl/|" rtl/lh_top.f) > "$dir/slang.log" 2>&1; then
       result=NOBUILD
     else
+      if [ -f "$WORK/wait/$id" ]; then
+        leader=$(cat "$WORK/wait/$id")
+        while [ ! -f "$WORK/$leader/build/done" ] && [ ! -f "$WORK/$leader/result" ]; do
+          sleep 5
+        done
+      fi
       case $(run_tests "$test" "$dir/rtl" "$dir/build" "$dir") in
       PASS) result=SURVIVED ;;
       FAIL) result=KILLED ;;
@@ -427,19 +435,31 @@ cmd_run() {
     echo "baseline $test $(baseline "$test")"
   done
 
-  # A baseline taken from make test built nothing here. Of the rows that build one binary the
-  # first runs ahead of the others, so that they find every object of unchanged rtl in the cache.
-  local id leaders=() rest=() built=" "
+  # A baseline taken from make test built nothing here. The first row of every binary leads,
+  # and the other rows of that binary wait for its build, so that they find every object of
+  # unchanged rtl in the cache instead of compiling the whole model beside it. The leaders of
+  # the most rows start first.
+  local id leaders=() rest=()
+  local -A lead followers
+  rm -rf "$WORK/wait"
+  mkdir -p "$WORK/wait"
   for id in "${ids[@]}"; do
+    rm -f "$WORK/$id/result" "$WORK/$id/build/done"
     test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE" | cut -d, -f1)
     bin=$(test_command "$test" rtl "$WORK/base/build" | awk '{ print $2 }')
-    if [[ $built == *" $bin "* ]]; then
+    if [ -n "${lead[$bin]:-}" ]; then
       rest+=("$id")
+      echo "${lead[$bin]}" > "$WORK/wait/$id"
+      followers[$bin]=$((followers[$bin] + 1))
     else
-      leaders+=("$id")
-      built+="$bin "
+      lead[$bin]=$id
+      followers[$bin]=0
     fi
   done
+  for bin in "${!lead[@]}"; do
+    printf '%d\t%s\n' "${followers[$bin]}" "${lead[$bin]}"
+  done | sort -k1,1nr -k2,2 > "$WORK/wait/leaders"
+  mapfile -t leaders < <(cut -f2 "$WORK/wait/leaders")
   printf '%s\n' "${leaders[@]}" "${rest[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
 }
 
