@@ -12,9 +12,12 @@ SUBCH_SRC = dv/cmodel/lh_cmodel_mem.c dv/cmodel/lh_cmodel_ecc.c dv/tb/lh_ddr5_pk
 # SUBCH_CFLAGS adds compiler flags, -O0 for the mutant runs to shorten the C++ compile.
 # SUBCH_GROUPS sets Verilator's output groups, 0 for the mutant runs so that every generated
 # file is compiled alone and the object cache can reuse all but the mutated ones.
+# The test build has a fixed number of groups with split functions, because at the default of
+# one group per build job two cores compile the model in two units of several CPU minutes each.
 SUBCH_CFLAGS ?=
-SUBCH_GROUPS ?=
-$(eval $(call vtest,subch_random,tb_lh_subch,$(SUBCH_SRC),+mode=random +seed=31,$(if $(SUBCH_CFLAGS),-CFLAGS $(SUBCH_CFLAGS)) $(if $(SUBCH_GROUPS),--output-groups $(SUBCH_GROUPS))))
+SUBCH_GROUPS ?= 24
+SUBCH_SPLIT = $(if $(filter 0,$(SUBCH_GROUPS)),,--output-split-cfuncs 1000)
+$(eval $(call vtest,subch_random,tb_lh_subch,$(SUBCH_SRC),+mode=random +seed=31,$(if $(SUBCH_CFLAGS),-CFLAGS $(SUBCH_CFLAGS)) --output-groups $(SUBCH_GROUPS) $(SUBCH_SPLIT)))
 
 # subch_mode(name, plusargs): a mode that runs the binary of subch_random
 subch_mode = $(call vtest_shared,$(1),subch_random,tb_lh_subch,$(2))
