@@ -95,14 +95,25 @@ $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 $(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))
 
 # benign ACTs recorded at the PHY, full build only
-# 640,000 cycles each, about 15 minutes with coverage on a loaded machine
+# The replay scales the recording to the window, so the triad, uniform random and Zipf spans
+# need only hold the generators at their steady rate. The seq_bw regions take about 560,000
+# cycles for one pass at 93% of peak, and their rows are replayed unmoved, so the seqbw span
+# must hold a whole pass or the rows of the part it holds would be counted too often.
+BENIGN_SPAN_seq := 160000
+BENIGN_SPAN_random := 160000
+BENIGN_SPAN_zipf := 160000
+BENIGN_SPAN_seqbw := 640000
 $(foreach k,seq random zipf seqbw,$(eval RUN_LIMIT_top_rh_benign_acts_$(k) := 1800))
 $(foreach k,seq random zipf seqbw,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),top_smoke,tb_lh_top,\
-	+mode=rh_benign_acts_$(k) +acts_file=$(BUILD)/top_rh_benign_acts_$(k)/acts.txt)))
+	+mode=rh_benign_acts_$(k) +benign_span=$(BENIGN_SPAN_$(k)) +acts_file=$(BUILD)/top_rh_benign_acts_$(k)/acts.txt)))
 
-# the two top-level builds take longest, so make test starts them first, and once they are
-# built the modes that simulate longest, the 640,000-cycle runs ahead of the others
-TOP_FIRST := top_smoke top_reduced $(addprefix top_rh_benign_acts_,seq random zipf seqbw) $(addprefix top_,$(TOP_RH_MODES) $(TOP_ATTACK_MODES)) \
-	top_pm_attack top_reduced_pm_attack top_pm_idle top_pm_idle_regs
-TESTS := $(foreach test,$(TOP_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
+# The two top-level builds take longest, so make test starts them first, and once they are
+# built the modes that simulate longest, so that no long run is left alone at the end. The
+# order follows the CPU times of make test.
+TOP_LONGEST := rh_benign_acts_seqbw rh_benign rh_map_apply rh_benign_acts_seq rh_benign_acts_random \
+	rh_benign_acts_zipf rh_meter rh_escape rh_benign_bw rh_benign_bw_seq rh_benign_bw_write pm_idle_regs pm_idle
+TOP_FIRST := top_smoke top_reduced $(addprefix top_,$(TOP_LONGEST) $(TOP_RH_MODES) $(TOP_ATTACK_MODES)) \
+	top_pm_attack top_reduced_pm_attack
+first_of_each = $(if $(1),$(firstword $(1)) $(call first_of_each,$(filter-out $(firstword $(1)),$(1))))
+TESTS := $(call first_of_each,$(foreach test,$(TOP_FIRST),$(filter $(test),$(TESTS)))) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
 	$(filter-out top_%,$(TESTS))

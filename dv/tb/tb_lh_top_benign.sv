@@ -120,13 +120,15 @@
     task automatic run_rh_benign_acts(string kind);
       string name;
       string path;
+      longint span;
       longint read_start;
       longint write_start;
       longint bytes;
       real percent;
       name = {"rh_benign_acts_", kind};
       if (!$value$plusargs("acts_file=%s", path)) path = "";
-      watchdog = BenignSpan + 200000;
+      if (!$value$plusargs("benign_span=%d", span)) span = BenignSpan;
+      watchdog = span + 200000;
       rh_watch = 1'b1;
       tb_benign_acts_reset();
       background_on = 1'b1;
@@ -170,12 +172,12 @@
       end
       benign_start = cycle;
       benign_recording = 1'b1;
-      repeat (BenignSpan) @(negedge clk);
+      repeat (span) @(negedge clk);
       benign_recording = 1'b0;
       bytes = -read_start - write_start;
       foreach (agents[p]) bytes += agents[p].read_bytes + agents[p].write_bytes;
-      percent = 100.0 * real'(bytes) / real'(BenignSpan * (REDUCED ? 64 : 128));
-      $display("RH %s: %0d bytes in %0d cycles, %0.1f%% of peak", test_name(name), bytes, BenignSpan, percent);
+      percent = 100.0 * real'(bytes) / real'(span * (REDUCED ? 64 : 128));
+      $display("RH %s: %0d bytes in %0d cycles, %0.1f%% of peak", test_name(name), bytes, span, percent);
       stop_background(100000);
 
       rh_report(name);
@@ -185,7 +187,7 @@
                  foreign_acts, rh_mitigations, rh_mitigation_acts, rh_to_heavy);
       end
       // the hot set and the regions of seq_bw stay where they are, so their rows are not moved
-      errors += tb_benign_acts_replay(test_name(name), kind != "zipf" && kind != "seqbw", BenignSpan, path);
+      errors += tb_benign_acts_replay(test_name(name), kind != "zipf" && kind != "seqbw", span, path);
     endtask
 
     // two boundaries of every rank after the apply, so that the sub-banks that the new REFS made
