@@ -5,10 +5,12 @@ cd "$(dirname "$0")/.."
 
 # The stages of make lint test elab coverage formal mutants overlap. Lint and elaboration
 # need no results and start at once at normal priority, so that they finish and free their
-# few GB before the top-level C++ compile. The mutant rows start once every unit test has
-# its result and run at low priority beside the top-level runs of make test. Their run limit
-# counts CPU seconds, and the wall-time limit is raised because a niced run can wait long for
-# a core, most of all on two cores, where the top-level runs keep both busy.
+# few GB before the top-level C++ compile. Below 4 cores they run one after the other, because
+# make test keeps every core busy on its own and side by side they would only add memory.
+# The mutant rows start once every unit test has its result and run at low priority, so they
+# take the cores that make test leaves free and run on after it. Their run limit counts CPU
+# seconds, and the wall-time limit is raised because a niced run can wait long for a core.
+# The proofs follow make test at normal priority, because their limits count wall time.
 # make test runs one job per core. The mutant rows run in two jobs up to 7 cores and four from
 # 8, because each row's build already runs two compiles.
 cores=$(nproc)
@@ -33,8 +35,14 @@ stage() {
   pids[$name]=$!
 }
 
-stage lint make lint
-stage elab make elab
+if [ "$cores" -ge 4 ]; then
+  stage lint make lint
+  stage elab make elab
+else
+  stage lint make lint
+  lint_pid=${pids[lint]}
+  stage elab bash -c "while kill -0 $lint_pid 2> /dev/null; do sleep 5; done; make elab"
+fi
 
 # make test prints to the console, the other stages to their logs
 status=0
