@@ -116,12 +116,41 @@ make ci
 ```
 
 It makes the targets `lint test elab coverage formal mutants` of the table
-below with their stages overlapped (`scripts/ci.sh`). Lint and elaboration start beside `make test`,
-the mutant rows start at low priority once every unit test has its result, and
-coverage and the proofs follow the tests. `make test` runs one job per core,
-and the mutant rows run two at a time below 8 cores and four from 8. The stage
-logs and times are placed in `build/ci`, and `make test` lists its longest
-builds and runs from `build/times`.
+below with their stages overlapped (`scripts/ci.sh`). Lint and elaboration
+start beside `make test`, one after the other below 4 cores. The mutant rows
+start at low priority once every unit test has its result, so they take the
+cores that `make test` leaves free, and coverage and the proofs follow the
+tests at normal priority because the proof limits count wall time. `make test`
+runs one job per core and starts the two top-level builds first, then the
+top-level runs in the order of their CPU times. The mutant rows run two at a
+time below 8 cores and four from 8, and a row that builds the same testbench
+binary as an earlier row waits for that row's build, so that it takes the
+objects of unchanged RTL from the object cache. The stage logs and times are
+placed in `build/ci`. Every build and run writes its wall and CPU seconds to
+`build/times`, and `make test` lists the longest of them.
+
+The stages overlap and each keeps its cores busy, so the wall time of
+`make ci` on a machine of few cores follows its total CPU time. The table
+gives the CPU seconds (user and system) of each stage on the 8-core machine
+under the load of other jobs. The mutant figure is the sum of the row builds
+and runs of the last `make mutants`, less the three subchannel rows that
+compiled the whole model beside their leader, and the whole `make ci` has not
+been rerun with the present flags.
+
+| stage | CPU s | measured by |
+|---|---|---|
+| lint | 200 | `make lint` |
+| elaboration | 118 | `make elab` |
+| test builds | 2,724 | the builds of `make test`, with `lh_mit_random` (79) and `subch_random` (590) from `make build/lh_mit_random/Vtb_lh_mit` and `make build/subch_random/Vtb_lh_subch` |
+| test runs | 5,933 | the runs of `make test`, with `top_rh_benign_acts_seq`, `_random` and `_zipf` (262, 266 and 266) from `make test-top_rh_benign_acts_seq` and so on |
+| proofs | 368 | the process times that SymbiYosys reports for the tasks of `make formal`, and the model check |
+| mutant rows | about 2,600 | `make mutants` |
+| total | about 11,900 | |
+
+Two cores therefore need about 100 minutes with nothing else running. The
+longest chain is much shorter, the top-level build (952 CPU seconds on two
+jobs, `make build/top_smoke/Vtb_lh_top`) followed by the 640,000-cycle run of
+`top_rh_benign_acts_seqbw` (about 930).
 
 Tests that run the same testbench binary with different plusargs share one
 build (`vtest_shared` in the Makefile), and each run still writes its log,
@@ -147,11 +176,11 @@ compiled once per set of compiler flags.
 
 Tests that fail are listed in `dv/known_issues.txt`, one line each with its
 reason, and `make test` reports them as skipped. `scripts/run_test.sh` stops a
-simulation after 900 CPU seconds (`RUN_LIMIT`), and the three runs of
-`top_rh_benign_acts_*`, `top_rh_benign_bw` and `top_rh_benign_bw_write` get
-1,800. The limit counts CPU time, so that a run slowed by load or by a machine
-with fewer cores is not stopped, and a run is also stopped at three times the
-limit in wall time.
+simulation after 900 CPU seconds (`RUN_LIMIT`), and the four runs of
+`top_rh_benign_acts_*`, `top_rh_benign_bw`, `top_rh_benign_bw_write` and the
+three `top_rh_attack_bw*` runs get 1,800. The limit counts CPU time, so that
+a run slowed by load or by a machine with fewer cores is not stopped, and a
+run is also stopped at three times the limit in wall time.
 `top_rh_benign_bw` and `top_rh_benign_bw_write` took 866 and 859 seconds on
 a loaded machine.
 
@@ -600,22 +629,21 @@ Other weaknesses:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- `.ci/run` takes half an hour on the 8-core machine with nothing else
-  running, at its aim and not below it. The chain that sets it is the
-  `top_smoke` build (about 150 seconds of serial verilation and 520 CPU
-  seconds of C++ compile) followed by a 640,000-cycle run of
-  `top_rh_benign_acts_*` (about 1,000 CPU seconds each). About 89% of such a
-  run is spent in the subchannel RTL with its bound checkers and coverage
+- `make ci` takes about 11,900 CPU seconds (the table under Build and test),
+  above the 9,000 at which two cores would finish in about 75 minutes. The
+  largest parts left are the top-level runs (5,933), the mutant rows (about
+  2,600, of which the eight subchannel rows take about 1,700 with about 120
+  CPU seconds of verilation each) and the top-level builds (about 1,600).
+  A top-level run simulates about 650 cycles per CPU second, and about 89% of
+  it is spent in the subchannel RTL with its bound checkers and coverage
   counters.
-- The time of `.ci/run` on two cores is not known. One run on a clean clone,
-  pinned to two cores of the 8-core machine while the other six carried a
-  load of about 25 and 20 of its 24 GB were in use, was stopped after 65
-  minutes with lint (2,587 s), elaboration (1,535 s) and 3 of the 168 tests
-  done. Builds there used up to four times the CPU seconds of the same build
-  on a quieter machine (`lh_axi_bursts` 274 against 68). On two cores
-  `.ci/run` runs lint, elaboration and the top-level verilation side by side, and
-  the subchannel testbench compiles in as many units as there are build jobs,
-  two units at `-O1` that take several CPU minutes each.
+- `.ci/run` has not been run on two cores with the present flags. The only
+  such run, on a clean clone pinned to two cores of the 8-core machine while
+  the other six carried a load of about 25 and 20 of its 24 GB were in use,
+  was stopped after 65 minutes with lint (2,587 s), elaboration (1,535 s) and
+  3 of the 168 tests done. Single builds pinned to two cores with `taskset`
+  take the CPU seconds they take on 8 cores (`lh_axi_bursts` 54 with two
+  output groups and 54 with eight).
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
