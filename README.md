@@ -132,10 +132,11 @@ placed in `build/ci`. Every build and run writes its wall and CPU seconds to
 The stages overlap and each keeps its cores busy, so the wall time of
 `make ci` on a machine of few cores follows its total CPU time. The table
 gives the CPU seconds (user and system) of each stage on the 8-core machine
-under the load of other jobs. The mutant figure is the sum of the row builds
-and runs of the last `make mutants`, less the three subchannel rows that
-compiled the whole model beside their leader, and the whole `make ci` has not
-been rerun with the present flags.
+under the load of other jobs. The mutant figure is estimated from the row
+builds and runs of the last `make mutants`, with each of the twelve subchannel
+rows after the first at the cost of a row that found the cache filled (about
+190 CPU seconds). The whole `make ci` has not been rerun with the present
+flags.
 
 | stage | CPU s | measured by |
 |---|---|---|
@@ -144,10 +145,10 @@ been rerun with the present flags.
 | test builds | 2,724 | the builds of `make test`, with `lh_mit_random` (79) and `subch_random` (590) from `make build/lh_mit_random/Vtb_lh_mit` and `make build/subch_random/Vtb_lh_subch` |
 | test runs | 5,933 | the runs of `make test`, with `top_rh_benign_acts_seq`, `_random` and `_zipf` (262, 266 and 266) from `make test-top_rh_benign_acts_seq` and so on |
 | proofs | 368 | the process times that SymbiYosys reports for the tasks of `make formal`, and the model check |
-| mutant rows | about 2,600 | `make mutants` |
-| total | about 11,900 | |
+| mutant rows | about 3,400 | `make mutants` |
+| total | about 12,800 | |
 
-Two cores therefore need about 100 minutes with nothing else running. The
+Two cores therefore need about 107 minutes with nothing else running. The
 longest chain is much shorter, the top-level build (952 CPU seconds on two
 jobs, `make build/top_smoke/Vtb_lh_top`) followed by the 640,000-cycle run of
 `top_rh_benign_acts_seqbw` (about 930).
@@ -629,11 +630,14 @@ Other weaknesses:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- `make ci` takes about 11,900 CPU seconds (the table under Build and test),
+- `make ci` takes about 12,800 CPU seconds (the table under Build and test),
   above the 9,000 at which two cores would finish in about 75 minutes. The
   largest parts left are the top-level runs (5,933), the mutant rows (about
-  2,600, of which the eight subchannel rows take about 1,700 with about 120
+  3,400, of which the twelve subchannel rows take about 2,500 with about 120
   CPU seconds of verilation each) and the top-level builds (about 1,600).
+  C++ at `-O2` instead of `-O1` made the `top_smoke` build 1,345 CPU seconds
+  instead of 952 and `top_rh_escape` no faster (141 against 139), so the
+  top-level builds stay at `-O1`.
   A top-level run simulates about 650 cycles per CPU second, and about 89% of
   it is spent in the subchannel RTL with its bound checkers and coverage
   counters.
