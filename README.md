@@ -646,8 +646,8 @@ Other weaknesses:
   the other six carried a load of about 25 and 20 of its 24 GB were in use,
   was stopped after 65 minutes with lint (2,587 s), elaboration (1,535 s) and
   3 of the 168 tests done. Single builds pinned to two cores with `taskset`
-  take the CPU seconds they take on 8 cores (`lh_axi_bursts` 54 with two
-  output groups and 54 with eight).
+  take about the CPU seconds they take on eight (`lh_axi_bursts` 54 against
+  53, `lh_mit_random` 73 against 79).
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
