@@ -235,11 +235,9 @@ build_and_run() {
   [ -n "$line" ] || { echo NOTEST; return; }
   read -r _ bin args <<< "$line"
   if ! build_binary "$bin" "$rtldir" "$build" "$log.build"; then
-    touch "$build/done"
     echo NOBUILD
     return
   fi
-  touch "$build/done"
   # shellcheck disable=SC2086
   (
     ulimit -t "$TIMEOUT"
@@ -290,7 +288,7 @@ baseline() {
 }
 
 run_one() {
-  local id=$1 row unit file line kind old new test dir result leader
+  local id=$1 row unit file line kind old new test dir result
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$TABLE")
   [ -n "$row" ] || { echo "$id UNKNOWN"; return; }
   IFS=$'\t' read -r _ unit file line kind old new test <<< "$row"
@@ -315,12 +313,6 @@ run_one() {
       $(sed "s|^rtl/|$dir/rtl/|" rtl/lh_top.f) > "$dir/slang.log" 2>&1; then
       result=NOBUILD
     else
-      if [ -f "$WORK/wait/$id" ]; then
-        leader=$(cat "$WORK/wait/$id")
-        while [ ! -f "$WORK/$leader/build/done" ] && [ ! -f "$WORK/$leader/result" ]; do
-          sleep 5
-        done
-      fi
       case $(run_tests "$test" "$dir/rtl" "$dir/build" "$dir") in
       PASS) result=SURVIVED ;;
       FAIL) result=KILLED ;;
@@ -435,21 +427,17 @@ cmd_run() {
     echo "baseline $test $(baseline "$test")"
   done
 
-  # A baseline taken from make test built nothing here. The first row of every binary leads,
-  # and the other rows of that binary wait for its build, so that they find every object of
-  # unchanged rtl in the cache instead of compiling the whole model beside it. The leaders of
-  # the most rows start first.
-  local id leaders=() rest=()
+  # A baseline taken from make test built nothing here. Every binary that two or more rows
+  # build is first built once from the unmutated rtl, so that each row finds the objects of
+  # unchanged rtl in the cache. A row's own build is no seed for the others, because a
+  # mutation often changes the generated headers, which every object includes.
+  local id leaders=() rest=() shared=()
   local -A lead followers
-  rm -rf "$WORK/wait"
-  mkdir -p "$WORK/wait"
   for id in "${ids[@]}"; do
-    rm -f "$WORK/$id/result" "$WORK/$id/build/done"
     test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE" | cut -d, -f1)
     bin=$(test_command "$test" rtl "$WORK/base/build" | awk '{ print $2 }')
     if [ -n "${lead[$bin]:-}" ]; then
       rest+=("$id")
-      echo "${lead[$bin]}" > "$WORK/wait/$id"
       followers[$bin]=$((followers[$bin] + 1))
     else
       lead[$bin]=$id
@@ -457,9 +445,13 @@ cmd_run() {
     fi
   done
   for bin in "${!lead[@]}"; do
-    printf '%d\t%s\n' "${followers[$bin]}" "${lead[$bin]}"
-  done | sort -k1,1nr -k2,2 > "$WORK/wait/leaders"
-  mapfile -t leaders < <(cut -f2 "$WORK/wait/leaders")
+    [ "${followers[$bin]}" -eq 0 ] || shared+=("$bin")
+  done
+  printf '%s\n' "${shared[@]}" | xargs -r -P "$JOBS" -I{} "$0" warm {}
+
+  # the rows of the largest binaries start first
+  mapfile -t leaders < <(for bin in "${!lead[@]}"; do printf '%d\t%s\n' "${followers[$bin]}" "${lead[$bin]}"; done |
+    sort -k1,1nr -k2,2 | cut -f2)
   printf '%s\n' "${leaders[@]}" "${rest[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
 }
 
@@ -520,6 +512,10 @@ case ${1:-} in
     ;;
   one)
     run_one "$2"
+    ;;
+  warm)
+    mkdir -p "$WORK/base"
+    build_binary "$2" rtl "$WORK/base/build" "$WORK/base/$(basename "$(dirname "$2")").warm.log" || echo "mutants: no unmutated build of $2" >&2
     ;;
   prove)
     [ $# -eq 2 ] || die "usage: prove ID"

@@ -123,20 +123,19 @@ cores that `make test` leaves free, and coverage and the proofs follow the
 tests at normal priority because the proof limits count wall time. `make test`
 runs one job per core and starts the two top-level builds first, then the
 top-level runs in the order of their CPU times. The mutant rows run two at a
-time below 8 cores and four from 8, and a row that builds the same testbench
-binary as an earlier row waits for that row's build, so that it takes the
-objects of unchanged RTL from the object cache. The stage logs and times are
+time below 8 cores and four from 8. Every testbench binary that two or more
+rows build is first built once from the unmutated RTL, so that each row takes
+the objects of unchanged RTL from the object cache. The stage logs and times are
 placed in `build/ci`. Every build and run writes its wall and CPU seconds to
 `build/times`, and `make test` lists the longest of them.
 
 The stages overlap and each keeps its cores busy, so the wall time of
 `make ci` on a machine of few cores follows its total CPU time. The table
 gives the CPU seconds (user and system) of each stage on the 8-core machine
-under the load of other jobs. The mutant figure is estimated from the row
-builds and runs of the last `make mutants`, with each of the twelve subchannel
-rows after the first at the cost of a row that found the cache filled (about
-190 CPU seconds). The whole `make ci` has not been rerun with the present
-flags.
+under the load of other jobs. The mutant figure adds the rows of the other
+units in the last `make mutants` (about 850) to the twelve subchannel rows run
+alone with `scripts/mutants.sh run` (about 3,000, under memory pressure from
+other jobs). The whole `make ci` has not been rerun with the present flags.
 
 | stage | CPU s | measured by |
 |---|---|---|
@@ -145,10 +144,10 @@ flags.
 | test builds | 2,724 | the builds of `make test`, with `lh_mit_random` (79) and `subch_random` (590) from `make build/lh_mit_random/Vtb_lh_mit` and `make build/subch_random/Vtb_lh_subch` |
 | test runs | 5,933 | the runs of `make test`, with `top_rh_benign_acts_seq`, `_random` and `_zipf` (262, 266 and 266) from `make test-top_rh_benign_acts_seq` and so on |
 | proofs | 368 | the process times that SymbiYosys reports for the tasks of `make formal`, and the model check |
-| mutant rows | about 3,400 | `make mutants` |
-| total | about 12,800 | |
+| mutant rows | about 3,850 | `make mutants`, `scripts/mutants.sh run` |
+| total | about 13,200 | |
 
-Two cores therefore need about 107 minutes with nothing else running. The
+Two cores therefore need about 110 minutes with nothing else running. The
 longest chain is much shorter, the top-level build (952 CPU seconds on two
 jobs, `make build/top_smoke/Vtb_lh_top`) followed by the 640,000-cycle run of
 `top_rh_benign_acts_seqbw` (about 930).
@@ -630,11 +629,15 @@ Other weaknesses:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- `make ci` takes about 12,800 CPU seconds (the table under Build and test),
+- `make ci` takes about 13,200 CPU seconds (the table under Build and test),
   above the 9,000 at which two cores would finish in about 75 minutes. The
   largest parts left are the top-level runs (5,933), the mutant rows (about
-  3,400, of which the twelve subchannel rows take about 2,500 with about 120
-  CPU seconds of verilation each) and the top-level builds (about 1,600).
+  3,850) and the top-level builds (about 1,600). A subchannel row builds the
+  whole testbench, with about 120 CPU seconds of verilation. A row whose
+  mutation leaves the generated headers as they are takes the other objects
+  from the cache and builds in 150 to 180 CPU seconds, but a mutation that
+  changes a header (m015, m017, m018 and, in part, m035 and m049) misses for
+  every file and takes 240 to 370.
   C++ at `-O2` instead of `-O1` made the `top_smoke` build 1,345 CPU seconds
   instead of 952 and `top_rh_escape` no faster (141 against 139), so the
   top-level builds stay at `-O1`.
