@@ -135,7 +135,8 @@ gives the CPU seconds (user and system) of each stage on the 8-core machine
 under the load of other jobs. The mutant figure adds the rows of the other
 units in the last `make mutants` (about 850) to the twelve subchannel rows run
 alone with `scripts/mutants.sh run` (about 3,000, under memory pressure from
-other jobs). The whole `make ci` has not been rerun with the present flags.
+other jobs, before the cache was seeded with an unmutated build). The whole
+`make ci` has not been rerun with the present flags.
 
 | stage | CPU s | measured by |
 |---|---|---|
@@ -633,11 +634,12 @@ Other weaknesses:
   above the 9,000 at which two cores would finish in about 75 minutes. The
   largest parts left are the top-level runs (5,933), the mutant rows (about
   3,850) and the top-level builds (about 1,600). A subchannel row builds the
-  whole testbench, with about 120 CPU seconds of verilation. A row whose
-  mutation leaves the generated headers as they are takes the other objects
-  from the cache and builds in 150 to 180 CPU seconds, but a mutation that
-  changes a header (m015, m017, m018 and, in part, m035 and m049) misses for
-  every file and takes 240 to 370.
+  whole testbench, with about 120 CPU seconds of verilation. A row that takes
+  the other objects from the cache builds in 160 to 190 CPU seconds, but a
+  mutation that changes a generated header, which every object includes,
+  misses for every file and takes about 370 (m015 adds cell-input
+  temporaries to the testbench header). The unmutated subchannel build that
+  seeds the cache takes 408.
   C++ at `-O2` instead of `-O1` made the `top_smoke` build 1,345 CPU seconds
   instead of 952 and `top_rh_escape` no faster (141 against 139), so the
   top-level builds stay at `-O1`.
