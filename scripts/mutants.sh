@@ -427,19 +427,31 @@ cmd_run() {
     echo "baseline $test $(baseline "$test")"
   done
 
-  # A baseline taken from make test built nothing here. Of the rows that build one binary the
-  # first runs ahead of the others, so that they find every object of unchanged rtl in the cache.
-  local id leaders=() rest=() built=" "
+  # A baseline taken from make test built nothing here. Every binary that two or more rows
+  # build is first built once from the unmutated rtl, so that each row finds the objects of
+  # unchanged rtl in the cache. A row's own build is no seed for the others, because a
+  # mutation often changes the generated headers, which every object includes.
+  local id leaders=() rest=() shared=()
+  local -A lead followers
   for id in "${ids[@]}"; do
     test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE" | cut -d, -f1)
     bin=$(test_command "$test" rtl "$WORK/base/build" | awk '{ print $2 }')
-    if [[ $built == *" $bin "* ]]; then
+    if [ -n "${lead[$bin]:-}" ]; then
       rest+=("$id")
+      followers[$bin]=$((followers[$bin] + 1))
     else
-      leaders+=("$id")
-      built+="$bin "
+      lead[$bin]=$id
+      followers[$bin]=0
     fi
   done
+  for bin in "${!lead[@]}"; do
+    [ "${followers[$bin]}" -eq 0 ] || shared+=("$bin")
+  done
+  printf '%s\n' "${shared[@]}" | xargs -r -P "$JOBS" -I{} "$0" warm {}
+
+  # the rows of the largest binaries start first
+  mapfile -t leaders < <(for bin in "${!lead[@]}"; do printf '%d\t%s\n' "${followers[$bin]}" "${lead[$bin]}"; done |
+    sort -k1,1nr -k2,2 | cut -f2)
   printf '%s\n' "${leaders[@]}" "${rest[@]}" | xargs -P "$JOBS" -I{} "$0" one {}
 }
 
@@ -500,6 +512,10 @@ case ${1:-} in
     ;;
   one)
     run_one "$2"
+    ;;
+  warm)
+    mkdir -p "$WORK/base"
+    build_binary "$2" rtl "$WORK/base/build" "$WORK/base/$(basename "$(dirname "$2")").warm.log" || echo "mutants: no unmutated build of $2" >&2
     ;;
   prove)
     [ $# -eq 2 ] || die "usage: prove ID"
