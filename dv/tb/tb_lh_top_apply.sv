@@ -366,7 +366,7 @@
     t_rank = (bus_timing == 0) ? 2 : bus_timing;
     s = 5 * t_rc + t_rcd + t_wr + t_rtp + t_rtw + t_wtr_l + t_rank + t_faw + t_ccd_l;
     s += 2 * rank_run + 34;
-    q = 256 + 96.0 * (AgedRowCas + 2) * s;
+    q = 256 + 128.0 * (AgedRowCas + 3) * s;
     a = (is_read ? 5.0 : 1.0) * (128 + q);
     x = 4 + 2 + 98 + 256 + 3;
     r = 4.0 * (42 + t_rp + t_ras);
