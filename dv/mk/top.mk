@@ -69,7 +69,7 @@ $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_
 TOP_ATTACK_MODES := rh_attack_bw rh_attack_bw_seq rh_attack_bw_write
 ATTACK_SEED_rh_attack_bw := 3
 ATTACK_SEED_rh_attack_bw_seq := 1
-ATTACK_SEED_rh_attack_bw_write := 1
+ATTACK_SEED_rh_attack_bw_write := 2
 $(foreach m,$(TOP_ATTACK_MODES),$(eval RUN_LIMIT_top_$(m) := 1800))
 $(foreach m,$(TOP_ATTACK_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m) +seed=$(ATTACK_SEED_$(m)))))
 

@@ -139,6 +139,10 @@ module lh_ddr5_model
     device.set_refresh_check(on);
   endfunction
 
+  function automatic void timing_applied();
+    device.timing_applied();
+  endfunction
+
   function automatic void set_refresh_mode_check(bit on);
     device.set_refresh_mode_check(on);
   endfunction

@@ -319,6 +319,7 @@ package lh_ddr5_pkg;
     int ref_due_late[MAX_RANKS];
     int ref_done[MAX_RANKS];
     int ref_sb_next[MAX_RANKS];
+    bit ref_sb_restart[MAX_RANKS];
 
     // disturbance oracle: aggressor ACTs per victim since its last refresh
     typedef struct {
@@ -428,6 +429,7 @@ package lh_ddr5_pkg;
       ref_due_late[r] = 0;
       ref_done[r] = 0;
       ref_sb_next[r] = 0;
+      ref_sb_restart[r] = 1'b0;
     endfunction
 
     // a refresh has completed for the interval accounting
@@ -547,9 +549,11 @@ package lh_ddr5_pkg;
       for (int ob = 0; ob < BANKS; ob++) sweep_count[r][ob]++;
       if (refresh_mode_check && ref_fgr && ref_sb_en)
         flag(V_REF_MODE, $sformatf("REFAB rank %0d in same-bank mode", r));
-      if (refresh_mode_check && ref_sb_next[r] != 0)
+      if (refresh_mode_check && ref_sb_next[r] != 0 && !ref_sb_restart[r])
         flag(V_REFSB_ORDER, $sformatf("REFAB rank %0d inside a REFSB set", r));
       else refresh_counted(r);
+      ref_sb_next[r] = 0;
+      ref_sb_restart[r] = 1'b0;
     endfunction
 
     function void refresh_same_bank(int r, int b, longint now);
@@ -569,6 +573,9 @@ package lh_ddr5_pkg;
         flag(V_REF_MODE, $sformatf("REFSB rank %0d outside same-bank mode", r));
         return;
       end
+      // a timing apply abandons the set in progress, so a set may start again at index 0
+      if (b == 0 && ref_sb_restart[r]) ref_sb_next[r] = 0;
+      if (b == 0) ref_sb_restart[r] = 1'b0;
       if (b != ref_sb_next[r]) begin
         flag(V_REFSB_ORDER, $sformatf("rank %0d bank %0d, expected %0d", r, b, ref_sb_next[r]));
         return;
@@ -965,6 +972,13 @@ package lh_ddr5_pkg;
 
     function void set_rate(int value);
       rate = value;
+    endfunction
+
+    // Every timing apply abandons a same-bank set in progress. The model does not know the cycle
+    // of the apply, so after the APPLY access it accepts one fresh start of a set, or a REFAB, at
+    // the next refresh of each rank.
+    function void timing_applied();
+      for (int r = 0; r < MAX_RANKS; r++) ref_sb_restart[r] = 1'b1;
     endfunction
 
     function void set_refresh_check(bit on);

@@ -276,6 +276,17 @@ module tb_lh_top;
   assign phy_cmd1[1] = '0;
 `endif
 
+  // the device models learn of every timing apply from its APB access
+  always @(posedge clk) begin
+    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+        s_apb_paddr == `LH_APB_ADDR_W'(`LH_REG_APPLY) && s_apb_pwdata[1]) begin
+      dram0.timing_applied();
+`ifndef LH_REDUCED
+      dram1.timing_applied();
+`endif
+    end
+  end
+
   // configuration sequences in C queue their writes here
   import "DPI-C" context function void tb_lh_top_configure(input int fgr, input int sb_en, input int refi,
                                                    input int refi2, input int enable);
