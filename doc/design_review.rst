@@ -456,8 +456,7 @@ reviewer who had no part in it, and that reading found C4 to C6.
      - starvation
      - While a row is claimed, the limit stops only the other kind, and no
        close acts on it until the claim ends.
-     - ``subch_aged_pair`` passes on the earlier RTL as well, so it does
-       not yet reach this case
+     - ``subch_aged_pair_turn`` (fails on the RTL before the claim)
    * - C4
      - The release of a claim by a waiting aged miss read the queue views
        in the first cycle of the claim, when the opener still counted as a

@@ -57,11 +57,17 @@ reset, which `lh_top` registers once for each unit instance.
   so the page policy and misses of the other kind do not close the row
   before it (a refresh at its bound, a mitigation and a power entry still
   do). A port that holds four reads of a bank lets other ports' misses take
-  that bank's ACTs first. The scheduler's starvation bound is stated as a number of cycles and checked on every
+  that bank's ACTs first. A write past the age cap holds write mode only
+  while it closes its bank, takes its ACT or runs a forced write run over the
+  writes that could issue when the run began (at most `RANK_RUN` + 1), and
+  after each write ACT of a bank the bank's next ACT is offered to reads
+  first. The scheduler's starvation bound is stated as a number of cycles and checked on every
   request.
 - Every DRAM timing constraint as a programmable counter in controller cycles.
 - All-bank and same-bank refresh, normal and fine-granularity modes,
-  postponement and pull-in to programmed bounds, temperature rate input.
+  postponement and pull-in to programmed bounds, temperature rate input. A
+  timing apply carries each rank's refresh balance over, converted when the
+  mode changes, and abandons a same-bank set in progress.
 - RS(10,8) chipkill ECC over GF(2^8), eight codewords per burst, correcting one
   symbol per codeword, with a cross-codeword device check. A device marked
   failed, by software or automatically after a programmed number of corrected
@@ -304,10 +310,11 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | random 64-byte reads and writes 2:1, both ranks | 65% of 40.96 GB/s | 71.9% at 1.094 ACTs per column command | `make test-top_rand_bw` |
 | R beats, W beats and line requests per cycle of one port unit (`lh_axi` on its own), together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
 | R beats and W beats per cycle of one port at the top level, kept busy with 1 KiB reads and then 1 KiB writes, 9,984 cycles each | none | full build: 1.000 R and 1.000 W beats; reduced build (one subchannel): 0.821 R and, at the reset `PORT_CAP.WR` of 16, 0.839 W beats | `make test-top_one_port_rate`, `make test-top_reduced_one_port_rate` |
-| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank (T 32, L 16, REFS 8, RADIUS 1, 28 rows, 16 reads queued at the attacker) | 80% of its unattacked bandwidth | 96.0% with metering off, 96.9% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
-| the same at T 256, L 4, PROB 16,384, REFS 4, with 24 reads outstanding at each port, seeds 1 and 3 | 80% | 98.0% and 92.8% | `make test-top_rh_attack_bw` |
-| the same with 16-line sequential bursts on the benign port (T 32, L 16) | 80% | 99.2% with metering off, 95.6% under the same budget, but the attack no longer reaches HEAVY, so the test fails (see the known issues) | `make test-top_rh_benign_bw_seq` |
-| the random-read port beside an attacker that writes full lines to the 28 rows | 80% | 73.9% with metering off, 72.9% under the same budget (not met) | `make test-top_rh_benign_bw_write` |
+| bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank (T 32, L 16, REFS 8, RADIUS 1, 28 rows, 16 reads queued at the attacker) | 80% of its unattacked bandwidth | 96.0% with metering off, 97.4% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
+| the same at T 256, L 4, PROB 16,384, REFS 4, with 24 reads outstanding at each port, seeds 1 and 3 | 80% | 93.8% and 94.8% | `make test-top_rh_attack_bw` |
+| 16-line sequential bursts on the benign port beside the attack at T 256, L 4, PROB 16,384, REFS 4, 24 reads outstanding at the attacker | 80% | 91.8% with metering off, 85.0% under METER_IVL 4,096 and METER_BUDGET 16 (the sub-bank reaches HEAVY 5 and 4 times) | `make test-top_rh_benign_bw_seq` |
+| the random-read port beside an attacker that writes full lines to the 28 rows (T 32, L 16) | 80% | 93.6% with metering off, 93.7% under the same budget, but the attack never takes its sub-bank to HEAVY, so the test fails (see the known issues) | `make test-top_rh_benign_bw_write` |
+| the random-read port beside the write attack at T 256, L 4, PROB 16,384, REFS 4, 24 writes outstanding at the attacker, seeds 1 to 4 | 80% | 80.8%, 75.5%, 76.6% and 76.1% (not met) | `make test-top_rh_attack_bw_write` (seed 2) |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -487,14 +494,6 @@ lh_csr has no figures.
 Each failing test and each missed figure is listed in `dv/known_issues.txt`
 with its reason. This release misses these targets:
 
-- The benign port with 16-line sequential bursts keeps 99.2% of its
-  unattacked bandwidth with metering off and 95.6% under `METER_IVL` 4,096
-  and `METER_BUDGET` 16, which meets 80%, but `top_rh_benign_bw_seq` fails
-  because its attack (T 32, L 16) no longer takes the attacked sub-bank to
-  HEAVY (68 count triggers, no sampled one). Since a port at its share of a
-  bank yields that bank's ACTs to other ports' misses, the attacker's ACTs
-  come more slowly, and whether that alone keeps the spill count below L has
-  not been traced.
 - Benign traffic over full-length windows: at the reset T 4,096, L 2,048 and
   `COL_LOW` 3 the triad, uniform random and Zipf hot-page generators stay
   LIGHT with no trigger in `lh_rh_benign`, which passes their lines through a
@@ -522,26 +521,35 @@ with its reason. This release misses these targets:
   picker's turn for an aged read, the insertion of an aged port within four
   grants, and the run of at most `AGED_ROW_CAS` + 1 column commands that a
   bank's open row takes while an aged miss waits there. `make formal-full`
-  adds the whole bound, whose k-induction does not close. A demand ACT now
-  claims its row until its own column command (interface specification,
-  Quality of service), which ends the alternation in which two modes closed
+  adds the whole bound, whose k-induction does not close. A demand ACT claims
+  its row until its own column command (interface specification, Quality of
+  service), which ends the cases in which two modes or two aged misses closed
   each other's rows (`subch_idle_close_run`, `subch_slow_timing`,
-  `top_livelock_timing` and `top_reduced_livelock_timing` fail without it).
-  The derivation of the bound does not pay for a refresh at its bound or a
-  mitigation that closes a claimed row, after which the reopened row can
-  take a second capped run of the other kind (design review row C5). No run
-  has shown a violation. The case of two aged misses closing each other's row
-  has no test that reaches it, because `subch_aged_pair` passes without the
-  claim too, and `top_livelock_idle` does not reach the livelock of its input
-  either (it passes without the claim), so that input is covered at the
-  subchannel level only.
-- The scheduler changes that the design review lists as not built (rows M5,
-  M6 and P2 to P4 of the design review document) are not in this release:
-  forced write runs over a capped snapshot of the ready writes, a merge line
-  kept for the oldest partial write, a claim that survives a forced close,
-  and a starvation bound restated per command cost. The bound stated now
-  comes to about 27 ms at the reset configuration by its formula, which is
-  no latency guarantee that an integrator can use.
+  `subch_aged_pair_turn`, `top_livelock_timing` and
+  `top_reduced_livelock_timing` fail without it). The bound has gaps that the
+  specification states (Starvation bound): a refresh at its postponement
+  bound that closes a claimed row lets the reopened row take a second capped
+  run of the other kind, once per refresh of the rank, so no finite W follows
+  from the terms at the reset values, and in a HEAVY or OVERLAP sub-bank a
+  reopened row can be sampled and closed again. The claim token that would
+  close the first gap (design review rows C5 and P2) is not built. No run has
+  shown a violation of either kind. `subch_aged_pair_run1` (listed) fails on a
+  further case: at `RANK_RUN` 1 with bus turns of 24 cycles, an aged write
+  waits at a row that a read stream keeps open and reopens, because each
+  opening is closed 12 to 14 cycles after its last read, before `T_RTW` lets
+  the write issue, so the write waits for the whole stream (13,140 cycles for
+  1,500 lines, 26,163 for 3,000). The RTL before the row claim does the same.
+  `top_livelock_idle` does not reach the livelock of its input (it passes
+  without the claim), so that input is covered at the subchannel level only.
+- The scheduler changes that the design review lists as not built (rows M6,
+  P2 and P3 of the design review document) are not in this release: a merge
+  line kept for the oldest partial write, a claim that survives a forced
+  close, and a starvation bound restated per command cost. The bound stated
+  now comes by its formula to 11,463,661 cycles (35.8 ms) for a read at the
+  reset configuration, which is no latency guarantee that an integrator can
+  use. The forced write run adds to S a write above `RANK_RUN` and two waits
+  of 16 cycles, and Q the 32 read rows that an aged write lets pass, which is
+  argued in the specification and not proved.
 - Mutants: five of the 46 rows are equivalent mutants. m016 and m030 take the
   two waivers that the requirements allow, and m026, m034 and m041 are
   retired as equivalent, each replaced by a row drawn on its unit, which the
@@ -564,28 +572,30 @@ with its reason. This release misses these targets:
   gate-top-rtl`), but neither of its two flat netlist builds finished, and
   the build that keeps the netlist's hierarchy as separate Verilator blocks
   has not been run. So the first half of the gate-level sign-off is not met.
-- A write-based attack on one bank takes the benign random-read port to
-  73.9% of its unattacked bandwidth (72.9% under metering) against 80%
-  (`top_rh_benign_bw_write`), and to 68.2% at T 256, L 8, PROB 16,384 and
-  REFS 4 with 24 writes outstanding at the attacker (`top_rh_attack_bw_write`,
-  65.1% at L 4). The attacker's writes all wait at one bank, pass `AGE_CAP`
-  and force write mode one write at a time (617 writes and 1,232 bus turns in
-  a window of 19,968 cycles), and a read ACT is refused at a bank with write
-  work. The forced write run of the design review (row M5) is not built, so
-  this target stays missed.
+- A write-based attack on one sub-bank at T 256, L 4, PROB 16,384 and REFS 4
+  with 24 writes outstanding at the attacker leaves the benign random-read
+  port 80.8%, 75.5%, 76.6% and 76.1% of its unattacked bandwidth on seeds 1
+  to 4 against 80% (`top_rh_attack_bw_write` runs seed 2). It kept 68.2%
+  before the forced write run. An aged write now holds write mode only to
+  close its bank, take its ACT or run, but the benign port's reads of the
+  attacked bank still wait 195 cycles on average against 24 alone, and where
+  they lose that time has not been traced. Beside the same attacker at T 32
+  and L 16 (`top_rh_benign_bw_write`) the port keeps 93.6% (93.7% metered),
+  but that attack never takes its sub-bank to HEAVY, so the test, which
+  requires it, fails.
 - `lh_sched` missed 320 MHz in `make synth-unit UNIT=lh_sched` by 21.0 ps
   (9 endpoints, from the `ref_urgent` input through the read queue's ACT
   pick to the row field of `cmd0`). It has not been synthesized since the row
-  claim and the port share level of the read ACT pick were added, so its
-  slack now is not known.
-- Refresh across a timing apply: a command that the row picker chose before
-  the apply counts under the old mode, and an apply that keeps same-bank mode
-  lets a set in progress continue, because no apply pulse reaches `lh_ref`.
-  The top-level modes `ref_apply_mode` and `ref_apply_balance` take the new
-  mode from two cycles after the APPLY access and check that every apply
-  abandons a set, so they fail (listed). The specification does not give the
-  cycle in which an apply takes effect at the PHY pins, so it has not been
-  decided which side is fixed.
+  claim, the port share level of the read ACT pick and the forced write run
+  were added, so its slack now is not known.
+- Refresh across a timing apply: with `T_REFI2` at exactly four times
+  `T_RFCSB` and `POSTPONE` 8, a rank can issue only one set of same-bank
+  refreshes per interval, so after an apply that abandons a set at the
+  postponement bound its debt can stay at `POSTPONE` + 1 for good, which the
+  relaxed bound of the specification (Refresh) allows. No test reaches this
+  case. A validity rule of `T_REFI2` at least eight times `T_RFCSB` would
+  remove it and is not in this release.
+
 Other weaknesses:
 
 - The mitigation bound is proved with the real row picker and bank timers
