@@ -56,7 +56,7 @@ $(eval $(call subch_mode,subch_slow_timing,+mode=slow_timing +seed=54))
 $(eval $(call subch_mode,subch_aged_pair,+mode=aged_pair +seed=55))
 # bus turns longer than the rank run, so that the opener's kind waits while the other kind takes its row
 $(eval $(call subch_mode,subch_aged_pair_turn,+mode=aged_pair +seed=56 +rank_run=8 +turnaround=24 +pairs=12 +limit=1000))
-$(eval $(call subch_mode,subch_aged_pair_run1,+mode=aged_pair +seed=57 +rank_run=1 +turnaround=24 +pairs=1 +limit=30000))
+$(eval $(call subch_mode,subch_aged_pair_run1,+mode=aged_pair +seed=57 +rank_run=1 +turnaround=24 +pairs=1 +limit=2000))
 
 # the subchannel testbench includes its mode files
 $(BUILD)/subch_random/Vtb_lh_subch: $(wildcard dv/tb/tb_lh_subch_*.sv)

@@ -317,8 +317,8 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | the random-read port beside the write attack at T 256, L 4, PROB 16,384, REFS 4, 24 writes outstanding at the attacker, seeds 1 to 4 | 80% | 80.8%, 75.5%, 76.6% and 76.1% (not met) | `make test-top_rh_attack_bw_write` (seed 2) |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
-| the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 640,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 151, 15 and 128, of one sub-bank 34,095, 32,407 and 33,346; highest S 1,298, 1,296 and 1,333 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
-| the block's own ACTs under the sequential 16 MiB regions of `seq_bw` on four ports for 640,000 cycles at the reset T_REFI and `COL_LOW` 3, replayed the same way | no trigger, no HEAVY | none; 296,768 ACTs, most ACTs of one row in a window 1,520, of one sub-bank 40,024; highest S 1,586 | `make test-top_rh_benign_acts_seqbw` |
+| the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 160,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 112, 13 and 512, of one sub-bank 20,445, 30,578 and 33,164; highest S 763, 1,223 and 1,326 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
+| the block's own ACTs under the sequential 16 MiB regions of `seq_bw` on four ports for 640,000 cycles at the reset T_REFI and `COL_LOW` 3, replayed the same way | no trigger, no HEAVY | none; 300,538 ACTs, most ACTs of one row in a window 1,904, of one sub-bank 39,697; highest S 1,564 | `make test-top_rh_benign_acts_seqbw` |
 | idle period of 200,000 cycles after traffic, full build, PM_SR_IDLE 4,096: cycles with each gate enable low, tracker RAM accesses | 95% each, 0 | queue 100%, scheduler 98.80% and 98.79%, tracker 100%, ECC 100% in the two subchannels; 0 | `make test-top_pm_idle` |
 | the same at the reset idle times and power timers (PM_PD_IDLE 256, PM_SR_IDLE 16,384) with power-down and self-refresh enabled, from the `PM_OFF_` counters | 95% each | full build: scheduler 97.8%, queue, tracker and ECC 100%; reduced build: the same | `make test-top_pm_idle_regs`, `make test-top_reduced_pm_idle_regs` |
 | patrol scrub pass at ROW_BITS 12, reduced build, interval 4 | every line once, at least N times the interval | 4,194,304 lines in 16,777,280 cycles, one pass event | `make test-lh_scrub` |
@@ -506,8 +506,8 @@ with its reason. This release misses these targets:
   0.541 ACTs per line for this stream, against 0.125 at eight lines per row
   visit, so its page policy closes rows between the stream's visits more
   often than the block does. The block passes the same target at the top
-  level (`top_rh_benign_acts_seqbw`: 40,024 ACTs of one sub-bank per window,
-  highest S 1,586 against L 2,048), so the miss is the model's, and its queue
+  level (`top_rh_benign_acts_seqbw`: 39,697 ACTs of one sub-bank per window,
+  highest S 1,564 against L 2,048), so the miss is the model's, and its queue
   model has not been brought closer to the block. The Zipf stream over 512
   hot lines triggers in the model too (128,436 ACTs of its hottest row per
   window, because the page policy closes that row between its reads),
@@ -533,21 +533,20 @@ with its reason. This release misses these targets:
   from the terms at the reset values, and in a HEAVY or OVERLAP sub-bank a
   reopened row can be sampled and closed again. The claim token that would
   close the first gap (design review rows C5 and P2) is not built. No run has
-  shown a violation of either kind. `subch_aged_pair_run1` (listed) fails on a
-  further case: at `RANK_RUN` 1 with bus turns of 24 cycles, an aged write
-  waits at a row that a read stream keeps open and reopens, because each
-  opening is closed 12 to 14 cycles after its last read, before `T_RTW` lets
-  the write issue, so the write waits for the whole stream (13,140 cycles for
-  1,500 lines, 26,163 for 3,000). The RTL before the row claim does the same.
+  shown a violation of either kind. At `RANK_RUN` 1 with bus turns of 24
+  cycles an aged write waited for a whole read stream to its row before the
+  forced write run (13,140 cycles for 1,500 lines), because each opening of
+  the row was closed before `T_RTW` let the write issue; `subch_aged_pair_run1`
+  now sees the write issue after 459 cycles against its limit of 2,000.
   `top_livelock_idle` does not reach the livelock of its input (it passes
   without the claim), so that input is covered at the subchannel level only.
 - The scheduler changes that the design review lists as not built (rows M6,
   P2 and P3 of the design review document) are not in this release: a merge
   line kept for the oldest partial write, a claim that survives a forced
   close, and a starvation bound restated per command cost. The bound stated
-  now comes by its formula to 11,463,661 cycles (35.8 ms) for a read at the
-  reset configuration, which is no latency guarantee that an integrator can
-  use. The forced write run adds to S a write above `RANK_RUN` and two waits
+  now comes by its formula to 11,463,714 cycles (35.8 ms) for a read at the
+  configuration of `make test-subch_random`, as `lh_sched_starve_chk` prints
+  it, which is no latency guarantee that an integrator can use. The forced write run adds to S a write above `RANK_RUN` and two waits
   of 16 cycles, and Q the 32 read rows that an aged write lets pass, which is
   argued in the specification and not proved.
 - Mutants: five of the 46 rows are equivalent mutants. m016 and m030 take the
