@@ -22,6 +22,9 @@ module m041_miter #(
     input wire [WQ_DEPTH-1:0] wq_aged,
     input wire [WQ_DEPTH*BANK_IDX_W-1:0] wq_bank,
     input wire [WQ_DEPTH-1:0] wq_read,
+    input wire [RQ_DEPTH-1:0] rq_free,
+    input wire [WQ_DEPTH-1:0] wq_wdep,
+    input wire merge_line_free,
     input wire rq_insert,
     input wire rq_insert_hit,
     input wire [BANK_IDX_W-1:0] rq_insert_bank,
@@ -58,6 +61,7 @@ module m041_miter #(
     input wire [RANKS-1:0] ref_sb,
     input wire [RANKS*2-1:0] ref_sb_bank,
     input wire [`LH_CMD_W-1:0] cmd0,
+    input wire cmd0_mit,
     input wire [`LH_CMD_W-1:0] cmd1
 );
 
@@ -69,8 +73,14 @@ module m041_miter #(
   wire [1:0] gate_row_port;
   wire gold_pm_take;
   wire gate_pm_take;
-  wire [BANKS-1:0] gold_closing;
-  wire [BANKS-1:0] gate_closing;
+  wire [BANKS-1:0] gold_closing_rd;
+  wire [BANKS-1:0] gate_closing_rd;
+  wire [BANKS-1:0] gold_closing_wr;
+  wire [BANKS-1:0] gate_closing_wr;
+  wire [BANKS-1:0] gold_hold_rd;
+  wire [BANKS-1:0] gate_hold_rd;
+  wire [BANKS-1:0] gold_hold_wr;
+  wire [BANKS-1:0] gate_hold_wr;
   wire [RANKS-1:0] gold_rank_closing;
   wire [RANKS-1:0] gate_rank_closing;
   wire [BANKS-1:0] gold_act_allowed;
@@ -98,6 +108,9 @@ module m041_miter #(
       .wq_aged(wq_aged),
       .wq_bank(wq_bank),
       .wq_read(wq_read),
+      .rq_free(rq_free),
+      .wq_wdep(wq_wdep),
+      .merge_line_free(merge_line_free),
       .rq_insert(rq_insert),
       .rq_insert_hit(rq_insert_hit),
       .rq_insert_bank(rq_insert_bank),
@@ -134,12 +147,16 @@ module m041_miter #(
       .ref_sb(ref_sb),
       .ref_sb_bank(ref_sb_bank),
       .cmd0(cmd0),
+      .cmd0_mit(cmd0_mit),
       .cmd1(cmd1),
       .row_cmd(gold_row_cmd),
       .row_mit(gold_row_mit),
       .row_port(gold_row_port),
       .pm_take(gold_pm_take),
-      .closing(gold_closing),
+      .closing_rd(gold_closing_rd),
+      .closing_wr(gold_closing_wr),
+      .hold_rd(gold_hold_rd),
+      .hold_wr(gold_hold_wr),
       .rank_closing(gold_rank_closing),
       .act_allowed(gold_act_allowed),
       .keep_open(gold_keep_open),
@@ -163,6 +180,9 @@ module m041_miter #(
       .wq_aged(wq_aged),
       .wq_bank(wq_bank),
       .wq_read(wq_read),
+      .rq_free(rq_free),
+      .wq_wdep(wq_wdep),
+      .merge_line_free(merge_line_free),
       .rq_insert(rq_insert),
       .rq_insert_hit(rq_insert_hit),
       .rq_insert_bank(rq_insert_bank),
@@ -199,12 +219,16 @@ module m041_miter #(
       .ref_sb(ref_sb),
       .ref_sb_bank(ref_sb_bank),
       .cmd0(cmd0),
+      .cmd0_mit(cmd0_mit),
       .cmd1(cmd1),
       .row_cmd(gate_row_cmd),
       .row_mit(gate_row_mit),
       .row_port(gate_row_port),
       .pm_take(gate_pm_take),
-      .closing(gate_closing),
+      .closing_rd(gate_closing_rd),
+      .closing_wr(gate_closing_wr),
+      .hold_rd(gate_hold_rd),
+      .hold_wr(gate_hold_wr),
       .rank_closing(gate_rank_closing),
       .act_allowed(gate_act_allowed),
       .keep_open(gate_keep_open),
@@ -225,7 +249,7 @@ module m041_miter #(
   always @(*) begin
     if (after_reset) assume (cmd0[`LH_C_OP+:4] != `LH_OP_PRE);
     if (reset_seen)
-      assert ({gold_row_cmd, gold_row_mit, gold_row_port, gold_pm_take, gold_closing, gold_rank_closing, gold_act_allowed, gold_keep_open, gold_predict_open, gold_bank_work} == {gate_row_cmd, gate_row_mit, gate_row_port, gate_pm_take, gate_closing, gate_rank_closing, gate_act_allowed, gate_keep_open, gate_predict_open, gate_bank_work});
+      assert ({gold_row_cmd, gold_row_mit, gold_row_port, gold_pm_take, gold_closing_rd, gold_closing_wr, gold_hold_rd, gold_hold_wr, gold_rank_closing, gold_act_allowed, gold_keep_open, gold_predict_open, gold_bank_work} == {gate_row_cmd, gate_row_mit, gate_row_port, gate_pm_take, gate_closing_rd, gate_closing_wr, gate_hold_rd, gate_hold_wr, gate_rank_closing, gate_act_allowed, gate_keep_open, gate_predict_open, gate_bank_work});
   end
 
 endmodule

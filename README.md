@@ -430,7 +430,7 @@ ps.
 | unit | cells | area (um2) | routed nets | unrouted | DRC | setup WC | hold WC | setup BC | hold BC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | lh_map | 880 | 114.2 | 1,031 | 0 | 0 | +1,710.1 | +72.8 | +1,940.7 | +34.7 | `make pnr UNIT=lh_map` |
-| lh_ref | 1,547 | 188.9 | 1,600 | 0 | 0 | +904.5 | +70.1 | +1,064.7 | +36.9 | `make pnr UNIT=lh_ref` |
+| lh_ref | 1,599 | 197.0 | 1,652 | 0 | 0 | +831.6 | +67.4 | +1,032.5 | +33.6 | `make pnr UNIT=lh_ref` |
 | lh_phy | not routed, see below | | | | | | | | | `make pnr UNIT=lh_phy` |
 
 lh_map and lh_ref were laid out on the RTL of this release with the port
