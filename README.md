@@ -337,23 +337,20 @@ random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 | figure | target | measured | make target |
 |---|---|---|---|
 | tests | every test passes or is listed | 188 pass, 1 fails, 8 listed in `dv/known_issues.txt` fail (197 tests); the one failure, `top_rh_meter`, passes with the scoreboard fix below | `make test` |
-| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.6% (2,969 of 2,981 points) | `make coverage` |
-| branch coverage, the same | 90% | 98.9% (1,256 of 1,270) | `make coverage` |
+| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.6% (3,036 of 3,048 points) | `make coverage` |
+| branch coverage, the same | 90% | 98.9% (1,274 of 1,288) | `make coverage` |
 | cover points of the test plan | every one hit | 94 of 94 | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 370 s in CI | `make formal` |
+| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 447 s in CI | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
-| mutant rows in CI | every row killed | 37 of 41 live rows killed in 827 s; m022, m023, m024 and m049 found their lines moved by two and did not run there; with their rows at the new lines all four are killed (`scripts/mutants.sh run m022 m023 m024 m049`); m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
-| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | 2,478 s (41.3 minutes) on 8 cores beside two layouts of 2 cores each: lint 266 s and elab 152 s from the start, `make test` 1,724 s, mutants 827 s from 1,651 s, coverage 2 s and formal 370 s after the tests; exit 1 on `top_rh_meter` alone (see below). The time on 2 cores is not known | `.ci/run` |
+| mutant rows in CI | every row killed | 41 of 41 live rows killed in 1,931 s; m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues). m041's line had moved, so CI reported it gone; its miter, brought up to the ports of the row claim, proves it equivalent again at its new line (`MUTANT_PROVE_DEFINES=-DLH_REDUCED scripts/mutants.sh prove m041`), and m026's miter does the same with the ports of the forced write run | `make mutants` |
+| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | 2,561 s (42.7 minutes) on 8 cores beside one layout of 3 threads: lint 310 s and elab 184 s from the start, `make test` 1,568 s (196 passed, 4 listed failures), mutants 1,931 s from 630 s, coverage 2 s and formal 447 s after the tests; exit 0. The time on 2 cores is not known | `.ci/run` |
 
-The run in the table was made on the RTL of this release. `top_rh_meter`
-failed there because the tracker scoreboard of the testbench started its
-metering intervals at the release of `rst_n`, one cycle before the block
-leaves reset, so the throttle differed from the model in 4 cycles. The
-scoreboard now starts when the block leaves reset, and `make
-test-top_rh_meter` and `make test-top_rh_single` pass with it. `.ci/run` has
-not been run again since.
+The run in the table was made on the RTL of this release. The commits after
+it change documents, the line of mutant row m041, the miter of m041 and the
+wait limit of `subch_aged_pair_run1` (from 30,000 to 2,000 cycles, which its
+aged write meets at 459), and remove that test from the known issues.
 
 Coverage counts Verilator's line points of every module in `rtl/lh_top.f`, and
 as branches the `?:` and if/else arms together with every arm of an if-else-if
