@@ -430,15 +430,22 @@ ps.
 | lh_ref | 1,599 | 197.0 | 1,652 | 0 | 0 | +831.6 | +67.4 | +1,032.5 | +33.6 | `make pnr UNIT=lh_ref` |
 | lh_phy | not routed, see below | | | | | | | | | `make pnr UNIT=lh_phy` |
 
-lh_map and lh_ref were laid out on the RTL of this release with the port
-budgets and hold settings of `syn/config.mk`. lh_phy was not routed. Its
-clock tree step closes hold at the PHY inputs, which are timed from the `clk`
-port, with about 10,300 hold buffers (786 to 1,052 endpoints, worst -251.6 ps
-before repair), but global routing then ends in congestion near the PHY pins:
-1,377 overflows at a core utilization of 40%, 60 at 25% (the best run), and
-255 at 22% with a placement density of 0.45. A run that lets global routing
-pass its congestion to the detailed router had not finished when this
-release was made. The earlier lh_phy layout, whose PHY ports were timed from
+lh_ref was laid out on the RTL of this release, and lh_map on earlier RTL
+with the same `lh_map.v` and the same port budgets and hold settings of
+`syn/config.mk`. lh_phy has not finished. Its clock tree step closes hold at
+the PHY inputs, which are timed from the `clk` port, with 10,720 hold buffers
+(1,046 endpoints before repair). With the platform's routing script, which
+takes 25% off every layer's capacity, global routing then ended in congestion
+near the PHY pins (1,377 overflows at a core utilization of 40%, 60 at 25%
+and 255 at 22%). With 5% taken off (`syn/fastroute_lh_phy.tcl`, which
+`syn/config.mk` uses for lh_phy) global routing ends with no overflow, and 7
+hold endpoints found after it were repaired. That run also passed
+`-allow_congestion` to global routing, which had nothing to act on. Its
+detailed routing was killed once out of memory beside other jobs and then
+restarted. It came down from 11,007 violations after its first pass to 739
+after its sixth and had not finished when this release was made, so lh_phy
+has no sign-off figures. The earlier
+lh_phy layout, whose PHY ports were timed from
 a register's clock pin, met every figure and is no longer the sign-off
 figure. lh_csr has no layout. A layout of lh_ecc at full size (36,590 cells)
 was killed by the kernel out of memory in detailed routing (11.8 GB, 5,322
@@ -552,9 +559,9 @@ with its reason. This release misses these targets:
   requirements do not provide for. m050 and m051 were drawn on the units of
   the two waived rows. See the mutation document.
 - Layout covers lh_map and lh_ref only, so the sign-off by layout is not
-  met. lh_phy fails global routing from congestion near its pins once its
-  PHY inputs carry their hold buffers (60 overflows in the best
-  run). lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
+  met. The detailed routing of lh_phy had not finished (739 violations left
+  after six passes), after global routing passed with 5% taken off each
+  layer's capacity. lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
   layout with the present constraints (the lh_ecc run was killed out of
   memory in detailed routing). Two lh_csr runs were stopped in
   detailed routing to free memory on the shared machine (80% done with 1,994
