@@ -442,8 +442,8 @@ and 255 at 22%). With 5% taken off (`syn/fastroute_lh_phy.tcl`, which
 hold endpoints found after it were repaired. That run also passed
 `-allow_congestion` to global routing, which had nothing to act on. Its
 detailed routing was killed once out of memory beside other jobs and then
-restarted. It came down from 11,007 violations after its first pass to 739
-after its sixth and had not finished when this release was made, so lh_phy
+restarted. It came down from 11,007 violations after its first pass to 102
+after its thirteenth and had not finished when this release was made, so lh_phy
 has no sign-off figures. The earlier
 lh_phy layout, whose PHY ports were timed from
 a register's clock pin, met every figure and is no longer the sign-off
@@ -559,8 +559,8 @@ with its reason. This release misses these targets:
   requirements do not provide for. m050 and m051 were drawn on the units of
   the two waived rows. See the mutation document.
 - Layout covers lh_map and lh_ref only, so the sign-off by layout is not
-  met. The detailed routing of lh_phy had not finished (739 violations left
-  after six passes), after global routing passed with 5% taken off each
+  met. The detailed routing of lh_phy had not finished (102 violations left
+  after thirteen passes), after global routing passed with 5% taken off each
   layer's capacity. lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
   layout with the present constraints (the lh_ecc run was killed out of
   memory in detailed routing). Two lh_csr runs were stopped in
