@@ -376,7 +376,9 @@ mode starts at the high watermark, when no queued read is free to issue (none is
 queued, or every one waits on a write), for an urgent write, or while a write
 past the age cap needs it (see below). It ends at the low watermark, when no
 queued write has been ready for 16 cycles while a read is ready, or when a read
-has passed the age cap. In write mode a demand read may take the column slot
+has passed the age cap. Write mode that started while no read was free to
+issue ends as soon as one is, unless the write queue has reached the high
+watermark since. In write mode a demand read may take the column slot
 in a cycle in which no eligible write has its row open, because the writes then wait for row commands
 and the bus would otherwise idle. Its readiness includes the write-to-read
 turnaround, and the next write waits only ``T_RTW``.
@@ -423,8 +425,9 @@ queue's ``snapshot_reg`` with the write CAS candidates of that cycle. The run
 stays active while ``run_live`` holds and fewer than ``RANK_RUN`` writes have
 been taken in it. ``run_hold`` keeps the snapshot while write mode continues
 the run, and a taken write leaves it. ``forced_reg`` marks write mode that was
-entered for an aged write, and the watermark hysteresis does not keep such a
-write mode. ``hit_wait_reg`` counts the cycles in which an aged write hit is
+entered for an aged write or while no read was free to issue, and the
+watermark hysteresis does not keep such a write mode. A turn at the high
+watermark clears it. ``hit_wait_reg`` counts the cycles in which an aged write hit is
 not a CAS candidate and forces write mode at 16, because a steady read stream
 in read mode keeps ``T_RTW`` open and the hit would not otherwise become ready.
 
@@ -438,7 +441,8 @@ register            width     content
                               mode (copy of the row picker's)
 ``run_reg``         1         a forced write run is in progress
 ``run_count_reg``   8         writes taken in the run
-``forced_reg``      1         write mode was entered for an aged write
+``forced_reg``      1         write mode was entered for an aged write or
+                              while no read was free to issue
 ``hit_wait_reg``    5         cycles an aged write hit has not been ready
 ``defer_wait_reg``  5         cycles an aged write miss has deferred its ACT
 ``read_miss_reg``   BANKS     a read miss is queued at the bank

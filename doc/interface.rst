@@ -433,8 +433,11 @@ while one of them is a row hit that only command timing keeps from issuing. It
 takes at most ``RANK_RUN`` + 1 write commands, which includes writes that are
 not in the run but are picked during it, and it ends earlier when an aged read
 turns the mode or write mode stalls. Write mode that was taken for an aged
-write is not kept between the watermarks afterwards, unless the write queue
-reaches ``SCHED_WM.HIGH`` meanwhile.
+write, or while no read was waiting, is not kept between the watermarks once a
+read waits, unless the write queue reaches ``SCHED_WM.HIGH`` meanwhile. A port
+that keeps its writes between the watermarks therefore cannot hold the
+subchannel in write mode, where a read miss of a bank with queued writes gets
+no ACT.
 
 A demand ACT claims the row it opens for the kind of column command it was
 issued for. A read ACT and the ACT of a merge read claim it for reads, and a

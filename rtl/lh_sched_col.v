@@ -80,6 +80,7 @@ module lh_sched_col #(
   wire mode_run_done = (mode_run_reg >= cfg_rank_run);
   reg write_next;
   reg aged_turn;
+  reg idle_turn;
   reg watermark_turn;
 
   // An aged write holds write mode only while it can use it: to close its bank or take its ACT,
@@ -100,6 +101,7 @@ module lh_sched_col #(
   always @* begin
     write_next = write_mode_reg;
     aged_turn = 1'b0;
+    idle_turn = 1'b0;
     watermark_turn = 1'b0;
     if (write_stalled || read_held) begin
       write_next = 1'b0;
@@ -119,6 +121,7 @@ module lh_sched_col #(
       write_next = 1'b1;
     end else if (!reads_waiting) begin
       write_next = wq_eligible_any | write_mode_reg;
+      idle_turn = 1'b1;
     end else if (!wq_eligible_any) begin
       write_next = 1'b0;
     end else if (wq_count_wide >= {1'b0, cfg_wm_high}) begin
@@ -127,12 +130,13 @@ module lh_sched_col #(
     end else if (wq_count_wide <= {1'b0, cfg_wm_low}) begin
       write_next = 1'b0;
     end else begin
-      // write mode taken for an aged write is not kept between the watermarks
+      // write mode taken for an aged write, or while no read waited, is not kept between the
+      // watermarks
       write_next = write_mode_reg & ~forced_reg;
     end
   end
 
-  wire forced_next = write_next & ((aged_turn & ~write_mode_reg) | (forced_reg & ~watermark_turn));
+  wire forced_next = write_next & (((aged_turn | idle_turn) & ~write_mode_reg) | (forced_reg & ~watermark_turn));
 
   // forced write run
   assign run_start = write_next & aged_cas_any & ~run_active;
