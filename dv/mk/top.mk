@@ -57,13 +57,16 @@ TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_b
 # T_RC 3, the shortest ACT spacing of one bank that the short timing allows, and map applies after traffic
 TOP_RH_MODES += rh_back_to_back_trc3 rh_map_apply
 
-# the benign random-read port beside a write attack on one bank
 # the benign bandwidth runs took about 860 seconds on a loaded machine, close to the default limit
-TOP_RH_MODES += rh_benign_bw_write
 RUN_LIMIT_top_rh_benign_bw := 1800
 RUN_LIMIT_top_rh_benign_bw_write := 1800
 
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+
+# the benign random-read port beside a write attack on one bank, at the short-window settings of
+# the attack runs, with a metered span as in rh_benign_bw_seq
+$(eval $(call vtest_shared,top_rh_benign_bw_write,top_smoke,tb_lh_top,+mode=rh_attack_bw_write \
+	+attack_name=rh_benign_bw_write +metered_span +benign_depth=64))
 
 # the benign port beside an attack at T 256, L 4 and REFS 4, on the seed with the largest loss seen
 TOP_ATTACK_MODES := rh_attack_bw rh_attack_bw_seq rh_attack_bw_write

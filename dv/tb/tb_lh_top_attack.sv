@@ -67,6 +67,107 @@
       end
     end
 
+  // where port 0 waits in subchannel 0: its read table, ROB, hold slots and read queue, and the
+  // state of the attacked bank while one of its reads of that bank is queued
+  localparam int BANK_STATES = 7;
+  localparam int ATTACK_BANK_INDEX = 4;
+  longint occupancy_table;
+  longint occupancy_rob[2];
+  longint occupancy_hold;
+  longint voq_wait;
+  longint queue_attacked;
+  longint queue_other;
+  longint queue_all;
+  longint queue_port1;
+  longint inserts_attacked;
+  longint inserts_other;
+  longint write_mode_cycles;
+  longint bank_state[BANK_STATES];
+  longint attacked_bank_acts[3];
+  longint attacked_bank_columns[2];
+
+  // closes of rows that port 0 opened in the attacked bank: auto-precharge, mitigation, other PRE
+  int row_opener = -1;
+  longint port0_closes[3];
+  longint port0_row_columns;
+
+  always @(posedge clk)
+    if (rst_n && attack_timing) begin
+      int attacked;
+      int other;
+      int all;
+      int port1;
+      int state;
+      int insert_bank;
+      occupancy_table += longint'(dut.g_port[0].u_axi.u_ar.count_reg);
+      occupancy_rob[0] += `LH_ROB_SLOTS - longint'(dut.g_port[0].u_axi.u_rob.free_count_reg[0]);
+      occupancy_rob[1] += `LH_ROB_SLOTS - longint'(dut.g_port[0].u_axi.u_rob.free_count_reg[1]);
+      occupancy_hold += longint'(dut.g_sub[0].u_subch.u_sched.u_ins.g_hold[0].hold_count_reg);
+      if (dut.g_sub[0].u_subch.u_sched.rd_voq_valid[0] && !dut.g_sub[0].u_subch.u_sched.rd_voq_ready[0])
+        voq_wait++;
+      if (dut.g_sub[0].u_subch.u_sched.u_col.write_mode_reg) write_mode_cycles++;
+      attacked = 0;
+      other = 0;
+      all = 0;
+      port1 = 0;
+      for (int i = 0; i < `LH_RQ_DEPTH; i++)
+        if (dut.g_sub[0].u_subch.u_sched.u_rq.valid_reg[i]) begin
+          all++;
+          if (dut.g_sub[0].u_subch.u_sched.u_rq.port_reg[i] == 2'd1) port1++;
+          if (dut.g_sub[0].u_subch.u_sched.u_rq.port_reg[i] == 2'd0 && !dut.g_sub[0].u_subch.u_sched.u_rq.scrub_reg[i]) begin
+            if (int'(dut.g_sub[0].u_subch.u_sched.u_rq.addr_reg[i][`LH_A_BANK+:6]) == ATTACK_BANK_INDEX) attacked++;
+            else other++;
+          end
+        end
+      queue_attacked += attacked;
+      queue_other += other;
+      queue_all += all;
+      queue_port1 += port1;
+      if (dut.g_sub[0].u_subch.u_sched.rd_insert && dut.g_sub[0].u_subch.u_sched.rd_insert_port == 2'd0) begin
+        insert_bank = int'(dut.g_sub[0].u_subch.u_sched.rd_insert_req[`LH_RQ_ADDR+`LH_A_BANK+:6]);
+        if (insert_bank == ATTACK_BANK_INDEX) inserts_attacked++;
+        else inserts_other++;
+      end
+
+      // 0 open for writes, 1 open for reads, 2 open unclaimed, 3 closed on timing, 4 closed and
+      // held, 5 closed and owed to writes, 6 closed and free
+      if (attacked > 0) begin
+        if (dut.g_sub[0].u_subch.u_sched.bank_open[ATTACK_BANK_INDEX]) begin
+          if (!dut.g_sub[0].u_subch.u_sched.u_row.claim_reg[ATTACK_BANK_INDEX]) state = 2;
+          else if (dut.g_sub[0].u_subch.u_sched.u_row.claim_write_reg[ATTACK_BANK_INDEX]) state = 0;
+          else state = 1;
+        end else if (!dut.g_sub[0].u_subch.u_sched.act_allowed[ATTACK_BANK_INDEX]) state = 3;
+        else if (dut.g_sub[0].u_subch.u_sched.bank_hold[ATTACK_BANK_INDEX]) state = 4;
+        else if (dut.g_sub[0].u_subch.u_sched.owed_bank[ATTACK_BANK_INDEX]) state = 5;
+        else state = 6;
+        bank_state[state]++;
+      end
+
+      if (phy_cmd0[0][3:0] == `LH_OP_ACT && int'(act_key(0, phy_cmd0[0]) >> 25 & 'h3f) == ATTACK_BANK_INDEX) begin
+        if (dut.g_sub[0].u_subch.cmd0_mit) attacked_bank_acts[2]++;
+        else if (dut.g_sub[0].u_subch.cmd0_port == 2'd1) attacked_bank_acts[1]++;
+        else attacked_bank_acts[0]++;
+        row_opener = dut.g_sub[0].u_subch.cmd0_mit ? 2 : int'(dut.g_sub[0].u_subch.cmd0_port);
+      end
+      if (is_column_op(phy_cmd1[0][3:0]) &&
+          int'({phy_cmd1[0][`LH_C_RANK], phy_cmd1[0][`LH_C_BG+:3], phy_cmd1[0][`LH_C_BANK+:2]}) == ATTACK_BANK_INDEX) begin
+        if (phy_cmd1[0][3:0] == `LH_OP_WR || phy_cmd1[0][3:0] == `LH_OP_WRA) attacked_bank_columns[1]++;
+        else attacked_bank_columns[0]++;
+        if (row_opener == 0) port0_row_columns++;
+        if (row_opener == 0 && (phy_cmd1[0][3:0] == `LH_OP_RDA || phy_cmd1[0][3:0] == `LH_OP_WRA)) begin
+          port0_closes[0]++;
+          row_opener = -1;
+        end
+      end
+      if (row_opener == 0 && ((phy_cmd0[0][3:0] == `LH_OP_PRE &&
+          int'({phy_cmd0[0][`LH_C_RANK], phy_cmd0[0][`LH_C_BG+:3], phy_cmd0[0][`LH_C_BANK+:2]}) == ATTACK_BANK_INDEX) ||
+          (phy_cmd0[0][3:0] == `LH_OP_PREAB && !phy_cmd0[0][`LH_C_RANK]))) begin
+        if (dut.g_sub[0].u_subch.u_sched.bank_busy[ATTACK_BANK_INDEX]) port0_closes[1]++;
+        else port0_closes[2]++;
+        row_opener = -1;
+      end
+    end
+
   // ACTs of the attacked sub-bank in each tracker window of subchannel 0 rank 0, by source
   localparam int SOURCE_BENIGN = 0;
   localparam int SOURCE_ATTACK = 1;
@@ -130,6 +231,22 @@
     row_slot_acts = 0;
     row_slot_mit_acts = 0;
     row_slot_busy = 0;
+    occupancy_table = 0;
+    occupancy_rob = '{default: 0};
+    occupancy_hold = 0;
+    voq_wait = 0;
+    queue_attacked = 0;
+    queue_other = 0;
+    queue_all = 0;
+    queue_port1 = 0;
+    inserts_attacked = 0;
+    inserts_other = 0;
+    write_mode_cycles = 0;
+    bank_state = '{default: 0};
+    attacked_bank_acts = '{default: 0};
+    attacked_bank_columns = '{default: 0};
+    port0_closes = '{default: 0};
+    port0_row_columns = 0;
   endfunction
 
   function automatic void attack_counts_report(string name, string title, longint window);
@@ -143,6 +260,24 @@
     $display("ATTACK %s %s: subchannel 0 row slot ACTs %0d, of them %0d mitigation (%0.1f%%)", name, title,
              row_slot_acts, row_slot_mit_acts,
              row_slot_acts ? 100.0 * real'(row_slot_mit_acts) / real'(row_slot_acts) : 0.0);
+    $display("ATTACK %s %s: port 0 mean occupancy: read table %0.1f, ROB banks %0.1f and %0.1f, hold slots %0.2f, VOQ head waiting %0.1f%%",
+             name, title, real'(occupancy_table) / real'(window), real'(occupancy_rob[0]) / real'(window),
+             real'(occupancy_rob[1]) / real'(window), real'(occupancy_hold) / real'(window),
+             100.0 * real'(voq_wait) / real'(window));
+    $display("ATTACK %s %s: subchannel 0 read queue mean %0.1f entries, port 1 %0.1f, write mode %0.1f%%", name, title,
+             real'(queue_all) / real'(window), real'(queue_port1) / real'(window),
+             100.0 * real'(write_mode_cycles) / real'(window));
+    $display("ATTACK %s %s: port 0 in subchannel 0: %0d attacked-bank inserts, mean queue time %0.1f; %0d other inserts, mean queue time %0.1f",
+             name, title, inserts_attacked, inserts_attacked ? real'(queue_attacked) / real'(inserts_attacked) : 0.0,
+             inserts_other, inserts_other ? real'(queue_other) / real'(inserts_other) : 0.0);
+    $display("ATTACK %s %s: attacked bank while port 0 waits: open for writes %0d, for reads %0d, unclaimed %0d, closed on timing %0d, held %0d, owed %0d, free %0d",
+             name, title, bank_state[0], bank_state[1], bank_state[2], bank_state[3], bank_state[4], bank_state[5],
+             bank_state[6]);
+    $display("ATTACK %s %s: attacked bank ACTs: port 0 %0d, port 1 %0d, mitigation %0d; RD %0d, WR %0d", name, title,
+             attacked_bank_acts[0], attacked_bank_acts[1], attacked_bank_acts[2], attacked_bank_columns[0],
+             attacked_bank_columns[1]);
+    $display("ATTACK %s %s: rows that port 0 opened in the attacked bank took %0d column commands and were closed by auto-precharge %0d, for mitigation %0d, by another PRE %0d",
+             name, title, port0_row_columns, port0_closes[0], port0_closes[1], port0_closes[2]);
   endfunction
 
   task automatic attack_modes_read(output int counts[6]);
@@ -153,6 +288,23 @@
 
   // benign port beside a many-sided attack at T 256, L 4 and REFS 4
   class attack_modes;
+
+    // benign port: random lines, or 16-line bursts that walk a 16 MiB region from its start
+    task automatic attack_reads(int port, bit sequential, longint region);
+      int n;
+      n = 0;
+      while (background_on) begin
+        while (agents[port].read_queue.size() < (sequential ? 8 : 16)) begin
+          if (sequential)
+            queue_demand(port, make_burst(1'b0, n % 8, region + longint'(n % 16384) * 1024, 16, 6, `LH_BURST_INCR, 0));
+          else
+            queue_demand(port, make_burst(1'b0, n % 8, ({$urandom, $urandom} % capacity_lines()) * 64, 1, 6,
+                                          `LH_BURST_INCR, 0));
+          n++;
+        end
+        @(negedge clk);
+      end
+    endtask
 
     task automatic run_rh_attack_bandwidth(string name, bit sequential, bit writes, real target,
                                            bit metered_span = 1'b0, int benign_depth = 24);
@@ -173,6 +325,10 @@
       int attacked_to_heavy;
       bit metered;
       real percent;
+      longint region;
+      void'($value$plusargs("attack_name=%s", name));
+      void'($value$plusargs("benign_depth=%d", benign_depth));
+      if ($test$plusargs("metered_span")) metered_span = 1'b1;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       if (!$value$plusargs("window=%d", window)) window = 19968;
       if (!$value$plusargs("warmup=%d", warmup)) warmup = 1248;
@@ -186,6 +342,7 @@
       spans = metered_span ? 3 : 2;
       attacked_to_heavy = 0;
       void'($urandom(seed));
+      if (sequential) region = longint'($urandom % int'(capacity_lines() >> 18)) << 24;
       watchdog = 2000000;
 
       rh_configure(1, threshold, spill, 16384, refs);
@@ -201,6 +358,7 @@
       agents[1].max_writes = outstanding;
       $display("ATTACK %s: T %0d, L %0d, REFS %0d, %0d rows, %0d queued and %0d outstanding, window %0d cycles",
                test_name(name), threshold, spill, refs, rows, depth, outstanding, window);
+      if (sequential) $display("ATTACK %s: bursts from 0x%0h", test_name(name), region);
 
       for (int span = 0; span < spans; span++) begin
         longint start;
@@ -208,7 +366,7 @@
         attack_modes_read(counts[span]);
         background_on = 1'b1;
         fork
-          benign_reads(0, sequential);
+          attack_reads(0, sequential, region);
         join_none
         if (span > 0) begin
           attack_on[1] = 1'b1;
@@ -254,7 +412,7 @@
                    titles[span], target);
         end
       end
-      if (!writes && attacked_to_heavy == 0) begin
+      if (attacked_to_heavy == 0) begin
         errors++;
         $display("ERROR the attack never took its sub-bank to HEAVY");
       end
