@@ -368,6 +368,36 @@ this release (see the known issues of the README).
        by a run.
      - ``top_rh_back_to_back_trc3`` (failing), ``top_rh_back_to_back`` at
        ``T_RC`` 4
+   * - M8
+     - A port writes 28 rows of one bank and keeps its 16 queued writes
+       between the watermarks. Write mode that was entered while no read
+       waited is then kept by the watermark hysteresis (71% to 80% of
+       cycles). Reads of other banks still issue in it, but a read miss of
+       the written bank gets no ACT in write mode, so the benign port's
+       reads of that bank wait until they pass ``AGE_CAP``, and its later
+       reads of the same ID wait behind them in the ROB.
+     - missed target
+     - Write mode taken while no read waited is not kept between the
+       watermarks once a read waits, as for an aged write (interface
+       specification, Quality of service). Over seeds 1 to 8 the benign
+       port keeps 95.1% to 96.8% at L 8, 89.5% to 93.4% at L 4 and 91.0%
+       to 94.0% at L 4 under metering, against 74.4% to 80.2% at L 8 and
+       68.9% to 78.3% at L 4 under metering before.
+     - ``top_rh_attack_bw_write``, ``top_rh_benign_bw_write``
+   * - M9
+     - The benign port reads 16-line bursts beside a read attack on one
+       bank. The rows that the port opens in the attacked bank take 1.5
+       reads each instead of 8, and 73 of their 99 closes are
+       auto-precharges, against none alone. Every further line of the row
+       then needs an ACT behind the attacker and the mitigation, and the
+       port's ROB fills behind it. The bank's page predictor is shared
+       with the attacker's one-read rows, which is the likely reason. This
+       has not been traced further.
+     - lost bandwidth
+     - None yet. The port keeps 90.8% (94.5% under metering), so the
+       target is met, but its reads of the attacked bank wait 62 cycles
+       in the read queue against 2 alone.
+     - ``top_rh_attack_bw_seq``, ``top_rh_benign_bw_seq``
    * - P1
      - Software applies the map at boot. The apply clears every tracker
        valid bit, every sub-bank reads as HEAVY, and benign traffic gets
