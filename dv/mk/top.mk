@@ -70,9 +70,9 @@ $(eval $(call vtest_shared,top_rh_benign_bw_write,top_smoke,tb_lh_top,+mode=rh_a
 
 # the benign port beside an attack at T 256, L 4 and REFS 4, on the seed with the largest loss seen
 TOP_ATTACK_MODES := rh_attack_bw rh_attack_bw_seq rh_attack_bw_write
-ATTACK_SEED_rh_attack_bw := 3
+ATTACK_SEED_rh_attack_bw := 6
 ATTACK_SEED_rh_attack_bw_seq := 1
-ATTACK_SEED_rh_attack_bw_write := 2
+ATTACK_SEED_rh_attack_bw_write := 7
 $(foreach m,$(TOP_ATTACK_MODES),$(eval RUN_LIMIT_top_$(m) := 1800))
 $(foreach m,$(TOP_ATTACK_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m) +seed=$(ATTACK_SEED_$(m)))))
 
