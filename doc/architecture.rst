@@ -377,8 +377,8 @@ queued, or every one waits on a write), for an urgent write, or while a write
 past the age cap needs it (see below). It ends at the low watermark, when no
 queued write has been ready for 16 cycles while a read is ready, or when a read
 has passed the age cap. Write mode that started while no read was free to
-issue ends as soon as one is, unless the write queue has reached the high
-watermark since. In write mode a demand read may take the column slot
+issue ends as soon as one is, unless an aged or urgent write holds it or the
+write queue has reached the high watermark since. In write mode a demand read may take the column slot
 in a cycle in which no eligible write has its row open, because the writes then wait for row commands
 and the bus would otherwise idle. Its readiness includes the write-to-read
 turnaround, and the next write waits only ``T_RTW``.
