@@ -12,11 +12,15 @@ read_sdc $::env(RESULTS_DIR)/1_synth.sdc
 # resettable flop of its unit, so its paths are meaningless until the flow
 # buffers them. make pnr times them from the unit's rst_n pin. The paths from
 # the rst_n port into those flops are timed here.
-set reset_registers [get_cells -hierarchical -quiet *rst_n_reg*]
-if { [llength $reset_registers] == 0 } {
-  error "no registered reset found in the netlist"
+# A single unit has no such register, because its rst_n is a port that
+# syn/unit.sdc budgets like any other input.
+if { $::env(DESIGN_NAME) eq "lh_top" } {
+  set reset_registers [get_cells -hierarchical -quiet *rst_n_reg*]
+  if { [llength $reset_registers] == 0 } {
+    error "no registered reset found in the netlist"
+  }
+  set_false_path -from $reset_registers
 }
-set_false_path -from $reset_registers
 
 set dir $::env(REPORTS_DIR)
 set f [open $dir/lh_sta_summary.txt w]
