@@ -745,7 +745,8 @@ apply, ``IRQ_STATUS.APPLY_REFUSED`` reads 1 from cycle q + 2.
 A command is on ``m_phyS_cmd0`` in the cycle after the one in which the
 controller chose it. For a timing apply, every command on ``m_phyS_cmd0`` up to
 cycle q + 2 was chosen under the old values, and every command from cycle q + 3
-on is chosen under the new values. When q is a + 1, the last command chosen
+on is chosen under the new values, except the REFSB that complete a set in
+progress (see `Refresh`_). When q is a + 1, the last command chosen
 under the old values is on the pins in cycle a + 3, and the new values take
 effect at the pins in cycle a + 4.
 
@@ -1362,8 +1363,8 @@ Each rank of each subchannel owes one refresh per interval. The interval is
 `Clock, reset and miscellaneous`_). In normal mode each refresh is a REFAB. In
 fine-granularity mode with ``REF_CTRL.SB_EN`` set, each refresh is a set of
 four REFSB, one for each bank index, issued in index order 0 to 3, and
-otherwise a REFAB. REFSB is never issued in normal mode, except for the one
-case at a timing apply described below.
+otherwise a REFAB. Outside same-bank mode a REFSB is issued only to complete a
+set that was in progress at a timing apply.
 
 Let D(t) be the number of intervals that have ended by cycle t since init done
 (or since the rank's last SRX, see `Power management`_), and R(t) the
@@ -1377,31 +1378,31 @@ A timing apply carries each rank's D(t) - R(t) over, converted at two
 fine-granularity refreshes per normal refresh when it changes
 ``REF_CTRL.FGR`` (a debt rounded up, a credit rounded down). A debt of 5
 fine-granularity refreshes becomes 3 normal ones, for example, and a credit of
-3 becomes 1. The interval in progress ends at its old length. A refresh command
-issued before the apply counts under the old mode. These are the commands on
-``m_phyS_cmd0`` up to cycle q + 2 of `Apply`_, which the controller chose
-before the new values were in force. Such a command can be a REFSB after an
-apply into normal mode or a REFAB after an apply into same-bank mode, and a
-REFSB of index 3 among them completes its set.
+3 becomes 1. The interval in progress ends at its old length. A refresh
+command counts under the mode in which the controller chose it, and every
+command on ``m_phyS_cmd0`` up to cycle q + 2 of `Apply`_ was chosen before the
+new values were in force.
 
-A same-bank set in progress is abandoned, and the next set starts at index 0.
-This holds for every timing apply that is not refused, also for one that keeps
-same-bank mode. The REFSB of an abandoned set do not count, and the first REFSB
-of a rank on ``m_phyS_cmd0`` after cycle q + 2 has index 0. A refused apply
-leaves the refresh state as it was.
+A same-bank set in progress at a timing apply is always completed in index
+order, and after an apply that leaves same-bank refresh its rank keeps the old
+refresh mode (its interval, its units and REFSB), owes the remaining REFSB at
+once while its pull-in allows, and takes the new mode in the cycle in which
+its REFSB of index 3 is on ``m_phyS_cmd0``. These REFSB are owed refreshes,
+not urgent ones, so they block no ACT unless the rank is at its postponement
+bound. A refused apply leaves the refresh state as it was.
 
-While a rank's balance lies outside the new POSTPONE or PULLIN, its refreshes
-are urgent, or its pull-in stops, until it is back inside. Because an abandoned
-set does not count, it can also take the debt of its rank to one above
-``POSTPONE`` at the end of the interval in progress. After an apply that leaves
-a balance outside the new bounds or abandons a set, the bound on that rank is
-relaxed until the first interval end at which its balance lies inside the
-bounds. Until then D(t) - R(t) stays at most one above the larger of the new
-``POSTPONE`` and its lowest value since the apply, and R(t) - D(t) stays at
-most the larger of the new ``PULLIN`` and its value at the apply. A rank
-that can issue only one refresh per interval, for example with same-bank
-refresh and ``T_REFI2`` exactly four times ``T_RFCSB``, can stay at that
-bound from then on.
+Only an apply that lowers ``POSTPONE`` or ``PULLIN`` or changes ``FGR`` can
+leave a balance outside the bounds, either in the first cycle of the new
+values or in the cycle in which the rank takes the new mode. While a rank's
+balance lies outside the new POSTPONE or PULLIN, its refreshes are urgent, or
+its pull-in stops, until it is back inside. Until the first interval end at
+which it lies inside, its D(t) - R(t) is at most the larger of ``POSTPONE``
+and one above its lowest value since that cycle, because an interval can end
+before the urgent refresh completes. Its R(t) - D(t) is at most the larger of
+``PULLIN`` and its value in that cycle, and a later apply in this time does
+not start the count again. A rank that can issue only one refresh per
+interval, for example with same-bank refresh and ``T_REFI2`` exactly four
+times ``T_RFCSB``, does not come back inside lowered bounds.
 
 Nominal refresh mode and ``SB_EN`` are chosen in the test configuration so that
 the sequential read target can be met (the reset value of ``REF_CTRL`` selects
