@@ -1025,8 +1025,8 @@ cfg_t_refi, _refi2     in     16
 cfg_ref_fgr, _sb_en    in     1
 cfg_ref_postpone       in     4
 cfg_ref_pullin         in     4
-cfg_timing_epoch       in     1           toggles at every valid timing copy
-ref_due                out    RANKS       a refresh is owed (D - R at least 1)
+cfg_timing_epoch       in     1           toggles at every valid timing copy (checker)
+ref_due                out    RANKS       a refresh is owed (D - R at least 1, or the rest of a kept set)
 ref_urgent             out    RANKS       D - R has reached POSTPONE
 ref_pull_ok            out    RANKS       a pull-in is allowed (R - D below PULLIN)
 ref_sb                 out    RANKS       the next refresh command is REFSB
@@ -1043,17 +1043,23 @@ they start again in the cycle in which it falls, as they do at ``run``. The sche
 are ready, takes it ahead of demand when ``ref_urgent`` is set, and may issue
 one when only ``ref_pull_ok`` is set and the rank has no queued work.
 
-``lh_csr`` toggles ``cfg_timing_epoch`` in the cycle in which it copies a
-valid timing shadow, so the active values and the epoch change together.
-``lh_ref`` keeps the epoch, FGR and same-bank mode of the previous cycle, and a
-differing epoch marks the first cycle of the new values. The command on the
-pins in that cycle was chosen a cycle earlier, so it is counted with the old
-mode and the old bank index. A REFSB of index 3 there still completes its set.
-In the same cycle the balance is converted when FGR has changed, and the bank
-index is cleared after the count, which abandons a set in progress in every
-mode pair. The row picker already chooses under the new values in that cycle,
-so ``ref_sb_bank`` shows 0 while the epoch differs. A refused apply leaves the
-epoch, and with it the refresh state, unchanged.
+Each rank keeps the FGR and same-bank mode of the previous cycle, because the
+command on the pins was chosen a cycle earlier and is counted under that mode.
+A timing apply does not touch the bank index, so a set in progress goes on
+across it. The rank's own mode is the configured one, except that a rank whose
+index is not 0 after counting the command on the pins stays in fine-granularity
+same-bank mode. After an apply that leaves same-bank refresh such a rank keeps
+its interval length, balance units and REFSB until the REFSB of index 3 is on
+the pins, and in that cycle the balance is counted and then converted. The
+index includes the command on the pins so that the picker never sees the rank
+turn to REFAB in mid-set. While it keeps the old mode, ``ref_due`` is set
+whenever ``ref_pull_ok`` is, so the rest of the set issues at once and wakes
+the rank from power-down. The apply is not held back until no set is in
+progress instead, because the picker can still choose a REFSB of index 0 in
+cycle q or q + 1 of the apply under the old values, which no term of
+quiescence can see. ``cfg_timing_epoch`` is not used by the logic and
+stays on the port for the bound checker. A refused apply changes no active
+value and so leaves the refresh state unchanged.
 
 lh_phy
 ~~~~~~

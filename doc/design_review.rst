@@ -162,6 +162,23 @@ specification. A test marked failing is in the known-issues list.
        ``lh_mit_env contract`` and ``lh_mit_formal bound``, which prove the
        bound with the RTL of the row picker and bank timers for two banks with
        mitigation work at ``T_FAW`` 10 only, so not the case of this row
+   * - 15
+     - A timing apply in the middle of a same-bank set, even one of
+       ``T_RCD`` alone, cleared the set's index, so the REFSB already issued
+       did not count. With ``T_REFI2`` at four times ``T_RFCSB`` and an apply
+       in every set, or with an apply after every REFSB of index 2, D - R
+       passed ``POSTPONE`` and kept rising, the banks of index 3 got no
+       refresh, and the bound relaxed after each apply let ``lh_ref_chk``
+       accept it.
+     - missed bound
+     - A set in progress is always completed. An apply that keeps same-bank
+       refresh continues it. After one that leaves same-bank refresh the
+       rank keeps its old mode until its REFSB of index 3 and owes the rest
+       of the set at due priority. The only allowance left is for a balance
+       that lowered bounds or a change of ``FGR`` leave outside.
+     - ``subch_ref_apply_refi4``, ``subch_ref_apply_chain``,
+       ``subch_ref_apply_mode``, ``subch_ref_apply_keep``,
+       ``subch_ref_apply_balance``
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The

@@ -35,22 +35,20 @@ module lh_ref (
   localparam RATE_W = 2;
   localparam RATE_HISTORY = 3;
 
-  // interval scaled by the temperature rate
-  reg  [INTERVAL_W-1:0] interval_next;
-  wire [INTERVAL_W-1:0] interval_base;
-  wire                  sb_mode;
-  wire [  WINDOW_W-1:0] window_last;
-  wire [ `LH_RANKS-1:0] interval_end;
+  wire                 sb_mode;
+  wire [`LH_RANKS-1:0] interval_end;
+  wire [ WINDOW_W-1:0] window_normal;
+  wire [ WINDOW_W-1:0] window_fine;
 
-  assign interval_base = cfg_ref_fgr ? cfg_t_refi2 : cfg_t_refi;
   assign sb_mode = cfg_ref_fgr && cfg_ref_sb_en;
-  assign window_last = (cfg_ref_fgr ? {cfg_rh_window, 1'b0} : {1'b0, cfg_rh_window}) - 1'b1;
+  assign window_normal = {1'b0, cfg_rh_window} - 1'b1;
+  assign window_fine = {cfg_rh_window, 1'b0} - 1'b1;
 
   // fastest rate of the last four cycles
   // The two bits of rate come through separate synchronizers and can settle up to three cycles
   // apart, so a sample can hold a value that is neither the old nor the new rate.
   reg  [RATE_HISTORY*RATE_W-1:0] rate_history_reg;
-  wire [              RATE_W-1:0] rate_fastest;
+  wire [             RATE_W-1:0] rate_fastest;
 
   assign rate_fastest = rate | rate_history_reg[0+:RATE_W] | rate_history_reg[RATE_W+:RATE_W] |
       rate_history_reg[2*RATE_W+:RATE_W];
@@ -63,38 +61,29 @@ module lh_ref (
     end
   end
 
+  // intervals of both modes scaled by the temperature rate
+  reg [INTERVAL_W-1:0] interval_normal;
+  reg [INTERVAL_W-1:0] interval_fine;
+
   always @(*) begin
     case (rate_fastest)
-      2'd0: interval_next = interval_base;
-      2'd1: interval_next = {1'b0, interval_base[INTERVAL_W-1:1]};
-      default: interval_next = {2'b00, interval_base[INTERVAL_W-1:2]};
+      2'd0: begin
+        interval_normal = cfg_t_refi;
+        interval_fine   = cfg_t_refi2;
+      end
+      2'd1: begin
+        interval_normal = {1'b0, cfg_t_refi[INTERVAL_W-1:1]};
+        interval_fine   = {1'b0, cfg_t_refi2[INTERVAL_W-1:1]};
+      end
+      default: begin
+        interval_normal = {2'b00, cfg_t_refi[INTERVAL_W-1:2]};
+        interval_fine   = {2'b00, cfg_t_refi2[INTERVAL_W-1:2]};
+      end
     endcase
   end
 
-  // mode and apply epoch of the previous cycle
-  // The row picker chose the command now on the pins one cycle ago, so it is counted under
-  // that mode even when an apply has changed REF_CTRL since.
-  reg  fgr_chosen_reg;
-  reg  sb_chosen_reg;
-  reg  epoch_chosen_reg;
-  wire fgr_change;
-  wire applied;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fgr_chosen_reg   <= 1'b0;
-      sb_chosen_reg    <= 1'b0;
-      epoch_chosen_reg <= 1'b0;
-    end else begin
-      fgr_chosen_reg   <= cfg_ref_fgr;
-      sb_chosen_reg    <= sb_mode;
-      epoch_chosen_reg <= cfg_timing_epoch;
-    end
-  end
-
-  // first cycle of the values of a timing apply
-  assign fgr_change = fgr_chosen_reg != cfg_ref_fgr;
-  assign applied = epoch_chosen_reg != cfg_timing_epoch;
+  // the checker takes the apply cycles from the epoch
+  wire epoch_unused = cfg_timing_epoch;
 
   // per-rank interval, balance, bank index and window count
   // each rank has its own interval timer, because self-refresh exit restarts the accounting of
@@ -105,27 +94,71 @@ module lh_ref (
       reg         [INTERVAL_W-1:0] interval_reg;
       reg         [INTERVAL_W-1:0] timer_reg;
       reg         [INTERVAL_W-1:0] timer_next;
+      wire        [INTERVAL_W-1:0] interval_next;
       wire                         rank_run;
-      reg signed  [BALANCE_W-1:0] balance_reg;
-      reg signed  [BALANCE_W-1:0] balance_next;
-      reg signed  [BALANCE_W-1:0] balance_count;
-      wire signed [BALANCE_W-1:0] balance_half;
-      wire signed [BALANCE_W-1:0] view_half;
-      wire signed [BALANCE_W-1:0] view_double;
-      wire signed [BALANCE_W-1:0] balance_view;
-      reg         [  INDEX_W-1:0] sb_bank_reg;
-      reg         [  INDEX_W-1:0] sb_bank_next;
-      reg         [ WINDOW_W-1:0] window_count_reg;
-      reg         [ WINDOW_W-1:0] window_count_next;
-      reg                         window_tick_reg;
-      wire                        window_end;
-      wire                        refresh_done;
-      wire signed [BALANCE_W-1:0] postpone;
-      wire signed [BALANCE_W-1:0] pullin;
+      reg signed  [ BALANCE_W-1:0] balance_reg;
+      reg signed  [ BALANCE_W-1:0] balance_next;
+      reg signed  [ BALANCE_W-1:0] balance_count;
+      wire signed [ BALANCE_W-1:0] balance_half;
+      wire signed [ BALANCE_W-1:0] view_half;
+      wire signed [ BALANCE_W-1:0] view_double;
+      wire signed [ BALANCE_W-1:0] balance_view;
+      reg         [   INDEX_W-1:0] sb_bank_reg;
+      reg         [   INDEX_W-1:0] sb_bank_next;
+      reg                          fgr_chosen_reg;
+      reg                          sb_chosen_reg;
+      wire                         set_open;
+      wire                         rank_fgr;
+      wire                         rank_sb;
+      wire                         fgr_change;
+      wire                         set_kept;
+      wire                         balance_owed;
+      reg         [  WINDOW_W-1:0] window_count_reg;
+      reg         [  WINDOW_W-1:0] window_count_next;
+      wire        [  WINDOW_W-1:0] window_last;
+      reg                          window_tick_reg;
+      wire                         window_end;
+      wire                         refresh_done;
+      wire signed [ BALANCE_W-1:0] postpone;
+      wire signed [ BALANCE_W-1:0] pullin;
 
       assign postpone = $signed({{(BALANCE_W - BOUND_W) {1'b0}}, cfg_ref_postpone});
-      assign pullin = $signed({{(BALANCE_W - BOUND_W) {1'b0}}, cfg_ref_pullin});
+      assign pullin   = $signed({{(BALANCE_W - BOUND_W) {1'b0}}, cfg_ref_pullin});
       assign rank_run = run && !ref_stop[r];
+
+      // bank index after the command on the pins, which was chosen in the previous cycle
+      always @(*) begin
+        sb_bank_next = sb_bank_reg;
+        if (!rank_run) begin
+          sb_bank_next = {INDEX_W{1'b0}};
+        end else if (ref_issue[r]) begin
+          sb_bank_next = sb_chosen_reg ? sb_bank_reg + 1'b1 : {INDEX_W{1'b0}};
+        end
+      end
+
+      // refresh mode of the rank
+      // A set in progress is always completed. After an apply that leaves same-bank refresh the
+      // rank keeps the old mode, with its units and interval, until the REFSB of index 3. The
+      // REFSB on the pins counts here, so that the picker never sees a REFAB turn in mid-set.
+      assign set_open = sb_bank_next != {INDEX_W{1'b0}};
+      assign rank_sb  = sb_mode || set_open;
+      assign rank_fgr = cfg_ref_fgr || set_open;
+      assign set_kept = !sb_mode && set_open;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fgr_chosen_reg <= 1'b0;
+          sb_chosen_reg  <= 1'b0;
+        end else begin
+          fgr_chosen_reg <= rank_fgr;
+          sb_chosen_reg  <= rank_sb;
+        end
+      end
+
+      assign fgr_change = fgr_chosen_reg != rank_fgr;
+
+      // interval timer
+      assign interval_next = rank_fgr ? interval_fine : interval_normal;
       assign interval_end[r] = rank_run && (timer_reg == interval_reg - 1'b1);
 
       always @(*) begin
@@ -156,7 +189,9 @@ module lh_ref (
       // A debt is rounded up and a credit down, and both are ceil(x / 2). The flags show the
       // converted value already in the cycle of the change, because the row picker chooses under
       // the new mode in that cycle.
-      assign balance_half = (balance_count >>> 1) + $signed({{(BALANCE_W - 1) {1'b0}}, balance_count[0]});
+      assign balance_half = (balance_count >>> 1) + $signed(
+          {{(BALANCE_W - 1) {1'b0}}, balance_count[0]}
+      );
       assign view_half = (balance_reg >>> 1) + $signed({{(BALANCE_W - 1) {1'b0}}, balance_reg[0]});
       assign view_double = (balance_reg > DOUBLE_MAX) ? BALANCE_MAX : {balance_reg[BALANCE_W-2:0], 1'b0};
       assign balance_view = fgr_change ? (fgr_chosen_reg ? view_half : view_double) : balance_reg;
@@ -180,14 +215,6 @@ module lh_ref (
         end else begin
           balance_next = balance_count;
         end
-
-        // every apply abandons a set in progress, after counting the command chosen before it
-        sb_bank_next = sb_bank_reg;
-        if (!rank_run || applied) begin
-          sb_bank_next = {INDEX_W{1'b0}};
-        end else if (ref_issue[r]) begin
-          sb_bank_next = sb_chosen_reg ? sb_bank_reg + 1'b1 : {INDEX_W{1'b0}};
-        end
       end
 
       always @(posedge clk) begin
@@ -200,14 +227,18 @@ module lh_ref (
         end
       end
 
+      // A kept set owes its remaining REFSB at once, so that the rank leaves the old mode soon and
+      // wakes from power-down for them. It still waits while a lowered PULLIN stops its pull-in,
+      // to avoid taking R - D further past it.
+      assign balance_owed = balance_view > $signed({BALANCE_W{1'b0}});
+      assign ref_due[r] = rank_run && (balance_owed || (set_kept && ref_pull_ok[r]));
       // a balance outside new bounds stays urgent or stops pull-in until it is back inside
-      assign ref_due[r] = rank_run && (balance_view > $signed({BALANCE_W{1'b0}}));
       assign ref_urgent[r] = rank_run && (balance_view >= postpone);
       assign ref_pull_ok[r] = rank_run && (balance_view > -pullin);
-      assign ref_sb[r] = sb_mode;
-      // In the first cycle of an apply the picker already chooses under the new values while
-      // sb_bank_reg still holds the abandoned set, so the index shown is 0.
-      assign ref_sb_bank[r*INDEX_W+:INDEX_W] = (sb_mode && !applied) ? sb_bank_reg : {INDEX_W{1'b0}};
+      assign ref_sb[r] = rank_sb;
+      assign ref_sb_bank[r*INDEX_W+:INDEX_W] = rank_sb ? sb_bank_reg : {INDEX_W{1'b0}};
+
+      assign window_last = rank_fgr ? window_fine : window_normal;
 
       // a window ends after cfg_rh_window refreshes, twice that in fgr mode
       assign window_end = rank_run && refresh_done && (window_count_reg >= window_last);

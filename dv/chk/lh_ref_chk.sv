@@ -23,40 +23,41 @@ module lh_ref_chk (
   logic reset_done;
 
   // values the row picker saw when it chose the command now on the pins
-  logic fgr_seen;
   logic [3:0] postpone_seen;
   logic [3:0] pullin_seen;
+  logic cfg_fgr_seen;
+  logic cfg_sb_seen;
   logic [`LH_RANKS-1:0] sb_seen;
   logic [2*`LH_RANKS-1:0] bank_seen;
   logic [`LH_RANKS-1:0] pull_seen;
-  logic [`LH_RANKS-1:0] refsb_seen;
-  logic [`LH_RANKS-1:0] stop_seen;
   logic epoch_seen;
   logic applied;
-  logic applied_last;
-  logic fgr_change;
+  logic cfg_sb;
   logic cfg_change;
+  logic bounds_lowered;
 
   always_ff @(posedge clk) begin
     if (!rst_n) reset_done <= 1'b0;
     else reset_done <= 1'b1;
-    fgr_seen <= cfg_ref_fgr;
     postpone_seen <= cfg_ref_postpone;
     pullin_seen <= cfg_ref_pullin;
+    cfg_fgr_seen <= cfg_ref_fgr;
+    cfg_sb_seen <= cfg_sb;
     sb_seen <= ref_sb;
     bank_seen <= ref_sb_bank;
     pull_seen <= ref_pull_ok;
-    refsb_seen <= ref_issue & sb_seen;
-    stop_seen <= ref_stop;
     epoch_seen <= cfg_timing_epoch;
-    applied_last <= applied;
   end
 
   // first cycle of the values of a timing apply
   assign applied = reset_done && (cfg_timing_epoch != epoch_seen);
+  assign cfg_sb = cfg_ref_fgr && cfg_ref_sb_en;
 
-  assign fgr_change = reset_done && (cfg_ref_fgr != fgr_seen);
-  assign cfg_change = reset_done && (fgr_change || ref_sb != sb_seen ||
+  // only lowered bounds or a change of units can leave a balance outside them
+  assign bounds_lowered = cfg_ref_postpone < postpone_seen || cfg_ref_pullin < pullin_seen ||
+                          cfg_ref_fgr != cfg_fgr_seen;
+
+  assign cfg_change = reset_done && (cfg_ref_fgr != cfg_fgr_seen || cfg_sb != cfg_sb_seen ||
                                      cfg_ref_postpone != postpone_seen || cfg_ref_pullin != pullin_seen);
 
   // two fine-granularity refreshes per normal one, debt rounded up and credit down
@@ -77,61 +78,71 @@ module lh_ref_chk (
   for (genvar r = 0; r < `LH_RANKS; r++) begin : g_rank
     logic rank_run;
     logic done;
-    logic fresh_set;
+    logic [1:0] index;
+    logic [1:0] index_next;
     logic set_open;
-    logic set_open_next;
-    logic abandoned;
+    logic kept;
+    logic mode_fgr;
+    logic mode_fgr_seen;
+    logic mode_change;
+    logic lowering;
     logic outside;
     logic excursion;
     logic excursion_next;
     int balance;
     int view;
     int balance_next;
-    int ceiling;
-    int floor_value;
+    int lowest;
+    int lowest_next;
+    int start_value;
     int postpone;
     int pullin;
 
-    // D - R by the rules of the specification, in units of the mode in force
+    // D - R by the rules of the specification, in units of the rank's own mode
     always_comb begin
       rank_run = run && !ref_stop[r];
       postpone = int'(cfg_ref_postpone);
       pullin = int'(cfg_ref_pullin);
-      done = ref_issue[r] && (!sb_seen[r] || bank_seen[2*r+:2] == 2'd3);
 
-      // The REFSB on the pins in the first cycle of an apply belongs to the old set, and that set
-      // is abandoned unless the REFSB completes it.
-      set_open_next = (ref_issue[r] && sb_seen[r] && !done) || (set_open && !done);
-      abandoned = applied && set_open_next;
-      fresh_set = !sb_seen[r] || applied || applied_last;
-      view = fgr_change ? convert(balance, fgr_seen) : balance;
+      // REFSB on the pins since the last complete set, never reset by an apply
+      done = ref_issue[r] && (!sb_seen[r] || index == 2'd3);
+      index_next = index;
+      if (!rank_run) index_next = 2'd0;
+      else if (ref_issue[r]) index_next = sb_seen[r] ? index + 2'd1 : 2'd0;
+      set_open = index_next != 2'd0;
+      kept = !cfg_sb && set_open;
+
+      // a rank with a set in progress keeps fine granularity until the set is complete
+      mode_fgr = cfg_ref_fgr || set_open;
+      mode_change = reset_done && mode_fgr != mode_fgr_seen;
+      view = mode_change ? convert(balance, mode_fgr_seen) : balance;
       balance_next = balance + int'(interval_end[r]) - int'(done);
-      if (fgr_change) balance_next = convert(balance_next, fgr_seen);
+      if (mode_change) balance_next = convert(balance_next, mode_fgr_seen);
       outside = balance_next > postpone || balance_next < -pullin;
-      excursion_next = (applied ? outside || abandoned : excursion) && !(interval_end[r] && !outside);
+      lowering = (applied && bounds_lowered) || mode_change;
+      excursion_next = ((lowering && outside) || excursion) && !(interval_end[r] && !outside);
+      lowest_next = excursion && balance_next < lowest ? balance_next : lowest;
+      if (!excursion) lowest_next = balance_next;
     end
 
-    // A balance left outside lowered bounds by an apply, or behind by an abandoned set, may not
-    // grow by more than the interval in progress, and never more than one above its lowest value
-    // since.
+    // A balance carried outside lowered bounds may stay outside only until an interval end finds
+    // it inside. Meanwhile its debt rises at most one above its lowest value, because an interval
+    // can end before the urgent refresh completes, and its credit never grows.
     always_ff @(posedge clk) begin
       if (!rst_n || !rank_run) begin
         balance <= 0;
         excursion <= 1'b0;
-        ceiling <= 0;
-        floor_value <= 0;
-        set_open <= 1'b0;
+        lowest <= 0;
+        start_value <= 0;
+        index <= 2'd0;
       end else begin
         balance <= balance_next;
         excursion <= excursion_next;
-        set_open <= set_open_next && !applied;
-        if (applied) begin
-          ceiling <= (balance_next > postpone ? balance_next : postpone) + 1;
-          floor_value <= balance_next < -pullin ? balance_next : -pullin;
-        end else if ((balance_next > postpone ? balance_next : postpone) + 1 < ceiling) begin
-          ceiling <= (balance_next > postpone ? balance_next : postpone) + 1;
-        end
+        lowest <= lowest_next;
+        if (!excursion) start_value <= balance_next;
+        index <= index_next;
       end
+      mode_fgr_seen <= rst_n ? mode_fgr : 1'b0;
     end
 
     a_idle_before_run :
@@ -142,10 +153,10 @@ module lh_ref_chk (
     a_due_pull_ok :
     assert property (@(posedge clk) disable iff (!rst_n) ref_due[r] |-> ref_pull_ok[r]);
 
-    // flags follow the balance and the bounds in force
+    // flags follow the balance and the bounds in force, and a kept set owes its remaining REFSB
     a_due_balance :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     rank_run |-> ref_due[r] == (view > 0));
+                     rank_run |-> ref_due[r] == (view > 0 || (kept && view > -pullin)));
     a_urgent_balance :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
                      rank_run |-> ref_urgent[r] == (view >= postpone));
@@ -153,24 +164,19 @@ module lh_ref_chk (
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
                      rank_run |-> ref_pull_ok[r] == (view > -pullin));
 
-    // same-bank refresh only in fgr mode with sb_en, in index order, each apply starting a new set
+    // same-bank refresh in fgr mode with sb_en, and outside it only to complete a set
     a_sb_mode :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     ref_sb[r] == (cfg_ref_fgr && cfg_ref_sb_en));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     ref_sb[r] == (cfg_sb || set_open));
     a_sb_bank_idle :
     assert property (@(posedge clk) disable iff (!rst_n) !ref_sb[r] |->
                      ref_sb_bank[2*r+:2] == 2'd0);
-    a_sb_start :
+    a_sb_index :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     ref_sb[r] && fresh_set |-> ref_sb_bank[2*r+:2] == 2'd0);
-    a_sb_order :
+                     ref_sb[r] |-> ref_sb_bank[2*r+:2] == index);
+    a_set_kept :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     ref_sb[r] && refsb_seen[r] |->
-                     ref_sb_bank[2*r+:2] == (fresh_set ? 2'd0 : bank_seen[2*r+:2] + 2'd1));
-    a_sb_hold :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     ref_sb[r] && !fresh_set && !refsb_seen[r] && !stop_seen[r] |->
-                     ref_sb_bank[2*r+:2] == bank_seen[2*r+:2]);
+                     ref_issue[r] && !sb_seen[r] |-> index == 2'd0);
 
     // D - R never passes POSTPONE and R - D never passes PULLIN, except after an apply
     a_postpone_bound :
@@ -181,8 +187,9 @@ module lh_ref_chk (
                      rank_run && !excursion_next |-> balance_next >= -pullin);
     a_excursion_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     rank_run && excursion_next && !applied |->
-                     balance_next <= ceiling && balance_next >= floor_value);
+                     rank_run && excursion && excursion_next |->
+                     balance_next <= (lowest + 1 > postpone ? lowest + 1 : postpone) &&
+                     balance_next >= (start_value < -pullin ? start_value : -pullin));
     a_issue_needed :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
                      ref_issue[r] |-> pull_seen[r] || (sb_seen[r] && bank_seen[2*r+:2] != 2'd0));

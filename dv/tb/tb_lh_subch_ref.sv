@@ -25,11 +25,11 @@
   end
 
   // The active values and the apply epoch change at this negedge, so the command on the pins in
-  // this cycle was chosen under the old ones. The device model follows one cycle later and drops
-  // a set in progress.
+  // this cycle was chosen under the old ones.
   longint applied_at;
 
   task automatic ref_apply(bit fgr, bit sb_en, int postpone, int pullin);
+    tb_lowered = fgr != cfg_ref_fgr || postpone < int'(cfg_ref_postpone) || pullin < int'(cfg_ref_pullin);
     cfg_ref_fgr = fgr;
     cfg_ref_sb_en = sb_en;
     cfg_ref_postpone = 4'(postpone);
@@ -38,7 +38,14 @@
     applied_at = ref_cycle;
     tick();
     dram.set_refresh(fgr, sb_en, postpone, pullin, int'(cfg_t_refi) * 8, int'(cfg_t_refi2) * 8);
-    for (int r = 0; r < RANKS; r++) dram.device.ref_sb_next[r] = 0;
+  endtask
+
+  // an apply that changes T_RCD alone
+  task automatic rcd_apply(int rcd);
+    cfg_t_rcd = 8'(rcd);
+    cfg_timing_epoch = !cfg_timing_epoch;
+    applied_at = ref_cycle;
+    tick();
   endtask
 
   task automatic wait_refresh(int r, int op, int index, int limit, output longint at);
@@ -76,26 +83,89 @@
                        ref_seen_at[r][i]));
   endfunction
 
-  // every REFSB of a rank after the apply, in sets from index 0
-  function automatic void check_sets_after(int r, longint after, string what);
+  // every REFSB of a rank since init done in sets from index 0, and every REFAB between sets
+  function automatic void check_set_order(int r, string what);
     int expected;
-    int seen;
     expected = 0;
-    seen = 0;
-    foreach (ref_seen_op[r][i])
-      if (ref_seen_op[r][i] == int'(`LH_OP_REFSB) && ref_seen_at[r][i] > after) begin
+    foreach (ref_seen_op[r][i]) begin
+      if (ref_seen_op[r][i] == int'(`LH_OP_REFAB) && expected != 0)
+        fail($sformatf("%s: rank %0d REFAB at cycle %0d inside a set at index %0d", what, r,
+                       ref_seen_at[r][i], expected));
+      if (ref_seen_op[r][i] == int'(`LH_OP_REFSB)) begin
         if (ref_seen_index[r][i] != expected)
           fail($sformatf("%s: rank %0d REFSB index %0d at cycle %0d, expected %0d", what, r,
                          ref_seen_index[r][i], ref_seen_at[r][i], expected));
         expected = (ref_seen_index[r][i] + 1) % 4;
-        seen++;
       end
-    if (seen < 8) fail($sformatf("%s: rank %0d has only %0d REFSB after the apply", what, r, seen));
+    end
   endfunction
+
+  // refresh commands of a rank after a cycle
+  function automatic int count_after(int r, int op, int index, longint after);
+    int found;
+    found = 0;
+    foreach (ref_seen_op[r][i])
+      if (ref_seen_op[r][i] == op && ref_seen_at[r][i] > after &&
+          (op == int'(`LH_OP_REFAB) || index < 0 || ref_seen_index[r][i] == index))
+        found++;
+    return found;
+  endfunction
+
+  // After an apply that leaves same-bank refresh only the rest of the set in progress may follow
+  // as REFSB, within three T_RFCSB and a margin for closing its banks.
+  function automatic void check_set_completed(int r, longint after, string what);
+    int left;
+    longint last;
+    left = 0;
+    last = after;
+    foreach (ref_seen_op[r][i])
+      if (ref_seen_op[r][i] == int'(`LH_OP_REFSB) && ref_seen_at[r][i] > after) begin
+        left++;
+        last = ref_seen_at[r][i];
+      end
+    if (left > 3) fail($sformatf("%s: rank %0d has %0d REFSB after leaving same-bank mode", what, r, left));
+    if (left > 0 && last > after + 3 * int'(cfg_t_rfcsb) + 64)
+      fail($sformatf("%s: rank %0d completes its set at cycle %0d, %0d cycles after the apply", what, r,
+                     last, last - after));
+    $display("%s: rank %0d, %0d REFSB after the apply", what, r, left);
+  endfunction
+
+  // testbench balance against the bounds in force, in every cycle while the watch is on
+  bit bounds_watch;
+  string bounds_what;
+  int bounds_worst;
+
+  always @(negedge clk) begin
+    if (bounds_watch && tb_track)
+      for (int r = 0; r < RANKS; r++) begin
+        int high;
+        int low;
+        high = int'(cfg_ref_postpone);
+        low = -int'(cfg_ref_pullin);
+        if (tb_excursion[r]) begin
+          if (tb_lowest[r] + 1 > high) high = tb_lowest[r] + 1;
+          if (tb_start[r] < low) low = tb_start[r];
+        end
+        if (tb_balance[r] > bounds_worst) bounds_worst = tb_balance[r];
+        if (tb_balance[r] > high || tb_balance[r] < low) begin
+          fail($sformatf("%s: rank %0d balance %0d at cycle %0d, POSTPONE %0d, PULLIN %0d%s", bounds_what, r,
+                         tb_balance[r], cycle, cfg_ref_postpone, cfg_ref_pullin,
+                         tb_excursion[r] ? " after lowered bounds" : ""));
+          bounds_watch = 1'b0;
+        end
+      end
+  end
+
+  task automatic watch_bounds(longint limit, string what);
+    bounds_what = what;
+    bounds_watch = 1'b1;
+    while (cycle < limit) tick();
+    bounds_watch = 1'b0;
+  endtask
 
   // Idle block in same-bank mode. Each round applies the same REF_CTRL at offset -1 to 2 from the
   // cycle in which the values would change under the REFSB of index 1, 2 or 3 of a set, and the
-  // set in progress must start again at index 0.
+  // set in progress must go on from its index.
   task automatic mode_ref_apply_keep();
     longint first;
     longint second;
@@ -117,16 +187,15 @@
         $display("index %0d offset %0d: apply of the same values at cycle %0d, REFSB expected at %0d",
                  index, offset, cycle, expected);
         ref_apply(1'b1, 1'b1, 4, 4);
-        tick(10 * int'(cfg_t_refi2));
-        for (int r = 0; r < RANKS; r++)
-          check_sets_after(r, applied_at, $sformatf("index %0d offset %0d", index, offset));
+        watch_bounds(cycle + 4 * int'(cfg_t_refi2), $sformatf("index %0d offset %0d", index, offset));
+        for (int r = 0; r < RANKS; r++) check_set_order(r, $sformatf("index %0d offset %0d", index, offset));
         if (errors != 0) return;
       end
   endtask
 
-  // Idle block. Each round applies normal mode at offset -1 to 2 from the cycle in which the
-  // REFSB of index 1 is expected on the pins, and then same-bank mode again at the same offset
-  // from an expected REFAB.
+  // Idle block. Each round leaves same-bank refresh at offset -1 to 2 from the cycle in which the
+  // REFSB of index 1 is expected on the pins, into normal mode or into fine granularity without
+  // SB_EN, and then applies same-bank mode again at the same offset from an expected REFAB.
   task automatic mode_ref_apply_mode();
     longint first;
     longint second;
@@ -134,45 +203,100 @@
     longint at;
     longint expected;
     int from;
+    string what;
 
     if ($test$plusargs("keep")) begin
       mode_ref_apply_keep();
       return;
     end
+    if ($test$plusargs("refi4") || $test$plusargs("chain")) begin
+      mode_ref_apply_rcd();
+      return;
+    end
 
     dram.set_refresh_check(1'b0);
+    dram.set_refresh_mode_check(1'b0);
     wait_refresh(0, int'(`LH_OP_REFSB), 0, 4000, first);
     wait_refresh(0, int'(`LH_OP_REFSB), 1, 400, second);
     gap = second - first;
     $display("REFSB index 0 to index 1: %0d cycles", gap);
 
-    for (int offset = -1; offset <= 2; offset++) begin
-      wait_refresh(0, int'(`LH_OP_REFSB), 0, 4000, at);
-      expected = at + gap;
-      while (cycle < expected + offset) tick();
-      from = ref_seen_at[0].size();
-      $display("offset %0d: apply of normal mode at cycle %0d, REFSB index 1 expected at %0d", offset,
-               cycle, expected);
-      ref_apply(1'b0, 1'b0, 4, 4);
-      tick(4 * int'(cfg_t_refi));
-      check_no_refsb(0, from, applied_at, $sformatf("offset %0d into normal mode", offset));
+    for (int fgr = 0; fgr <= 1; fgr++)
+      for (int offset = -1; offset <= 2; offset++) begin
+        wait_refresh(0, int'(`LH_OP_REFSB), 0, 4000, at);
+        expected = at + gap;
+        while (cycle < expected + offset) tick();
+        what = $sformatf("offset %0d into %s", offset, fgr ? "fine granularity" : "normal mode");
+        $display("%s: apply at cycle %0d, REFSB index 1 expected at %0d", what, cycle, expected);
+        ref_apply(1'(fgr), 1'b0, 4, 4);
+        watch_bounds(cycle + 4 * int'(fgr ? cfg_t_refi2 : cfg_t_refi), what);
+        for (int r = 0; r < RANKS; r++) begin
+          check_set_completed(r, applied_at, what);
+          check_set_order(r, what);
+        end
 
-      // a REFAB follows each interval end at a fixed distance once the rank is pulled in
-      wait_refresh(0, int'(`LH_OP_REFAB), 0, 2 * int'(cfg_t_refi), first);
-      wait_refresh(0, int'(`LH_OP_REFAB), 0, 2 * int'(cfg_t_refi), second);
-      gap = second - first;
-      expected = second + gap;
-      while (cycle < expected + offset) tick();
-      from = ref_seen_at[0].size();
-      $display("offset %0d: apply of same-bank mode at cycle %0d, REFAB expected at %0d", offset, cycle,
-               expected);
-      ref_apply(1'b1, 1'b1, 4, 4);
-      tick(8 * int'(cfg_t_refi2));
-      check_first_set(0, from, $sformatf("offset %0d into same-bank mode", offset));
-      wait_refresh(0, int'(`LH_OP_REFSB), 0, 4000, first);
-      wait_refresh(0, int'(`LH_OP_REFSB), 1, 400, second);
-      gap = second - first;
+        // a REFAB follows each interval end at a fixed distance once the rank is pulled in
+        wait_refresh(0, int'(`LH_OP_REFAB), 0, 2 * int'(cfg_t_refi), first);
+        wait_refresh(0, int'(`LH_OP_REFAB), 0, 2 * int'(cfg_t_refi), second);
+        gap = second - first;
+        expected = second + gap;
+        while (cycle < expected + offset) tick();
+        from = ref_seen_at[0].size();
+        $display("%s: apply of same-bank mode at cycle %0d, REFAB expected at %0d", what, cycle,
+                 expected);
+        ref_apply(1'b1, 1'b1, 4, 4);
+        watch_bounds(cycle + 8 * int'(cfg_t_refi2), what);
+        check_first_set(0, from, what);
+        for (int r = 0; r < RANKS; r++) check_set_order(r, what);
+        if (errors != 0) return;
+        wait_refresh(0, int'(`LH_OP_REFSB), 0, 4000, first);
+        wait_refresh(0, int'(`LH_OP_REFSB), 1, 400, second);
+        gap = second - first;
+      end
+  endtask
+
+  // Idle block in same-bank mode at POSTPONE 2 and PULLIN 1, with applies of T_RCD alone. With
+  // +refi4, T_REFI2 is four times T_RFCSB and each apply follows a REFSB of index 1 of rank 0. With
+  // +chain, at the reset T_REFI2, each apply follows a REFSB of index 2, one set after another.
+  task automatic mode_ref_apply_rcd();
+    bit one_after_another;
+    int rounds;
+    int index;
+    int completed;
+    longint at;
+    longint previous;
+
+    one_after_another = $test$plusargs("chain");
+    rounds = one_after_another ? 12 : 8;
+    index = one_after_another ? 2 : 1;
+    if (!one_after_another) cfg_t_refi2 = 16'(4 * int'(cfg_t_rfcsb));
+    ref_apply(1'b1, 1'b1, 2, 1);
+    tick(3000);
+
+    previous = -1;
+    bounds_what = "rounds";
+    bounds_worst = -64;
+    bounds_watch = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int rcd;
+      rcd = round % 2 == 0 ? 6 : 5;
+      wait_refresh(0, int'(`LH_OP_REFSB), index, 2 * int'(cfg_t_refi2), at);
+      while (cycle < at + 3 + round % 5) tick();
+      $display("round %0d: T_RCD %0d applied at cycle %0d, REFSB index %0d at %0d", round, rcd, cycle,
+               index, at);
+      if (one_after_another && previous >= 0 && count_after(0, int'(`LH_OP_REFSB), 3, previous) == 0)
+        fail($sformatf("round %0d: no REFSB of index 3 since the apply at cycle %0d", round, previous));
+      rcd_apply(rcd);
+      previous = applied_at;
+      if (!one_after_another) tick(300);
+      for (int r = 0; r < RANKS; r++) check_set_order(r, $sformatf("round %0d", round));
+      if (errors != 0) return;
     end
+    bounds_watch = 1'b0;
+    watch_bounds(cycle + 2 * int'(cfg_t_refi2), "after the applies");
+    completed = count_after(0, int'(`LH_OP_REFSB), 3, 0);
+    $display("rank 0: %0d sets completed, largest balance %0d during the applies, balance %0d at the end",
+             completed, bounds_worst, tb_balance[0]);
   endtask
 
   // traffic of row misses on both ranks until stopped
@@ -197,26 +321,55 @@
     end
   endtask
 
-  // Balance D - R in the units of each mode, from the interval ends and the refresh commands,
-  // converted at an apply that changes FGR. A command counts under the mode it was chosen in.
+  // Balance D - R in the units of each rank's mode, from the interval ends and the refresh
+  // commands since reset, which never run before init done. A command counts under the mode it was chosen in, and a rank with a set in progress
+  // keeps fine granularity until the set is complete, when its balance is converted.
   int tb_balance[RANKS];
   int tb_sb_next[RANKS];
-  bit tb_fgr;
-  bit tb_sb;
+  bit tb_fgr[RANKS];
   bit tb_track;
 
+  // A balance that lowered bounds or a change of units leave outside may stay outside until an
+  // interval end finds it inside, at most one above its lowest value and never further in credit.
+  bit tb_lowered;
+  bit tb_excursion[RANKS];
+  int tb_lowest[RANKS];
+  int tb_start[RANKS];
+
   always @(posedge clk) begin
-    if (rst_n && running && tb_track) begin
+    if (rst_n && running) begin
+      if (!tb_track) foreach (tb_fgr[r]) tb_fgr[r] = cfg_ref_fgr;
+      tb_track = 1'b1;
       for (int r = 0; r < RANKS; r++) begin
         int op;
+        bit fgr;
+        bit lowering;
+        bit outside;
         op = int'(m_phy_cmd0[`LH_C_OP+:4]);
         if (dut.u_ref.interval_end[r]) tb_balance[r]++;
-        if (int'(m_phy_cmd0[`LH_C_RANK]) == r && op == int'(`LH_OP_REFAB)) tb_balance[r]--;
+        if (int'(m_phy_cmd0[`LH_C_RANK]) == r && op == int'(`LH_OP_REFAB)) begin
+          tb_balance[r]--;
+          tb_sb_next[r] = 0;
+        end
         if (int'(m_phy_cmd0[`LH_C_RANK]) == r && op == int'(`LH_OP_REFSB)) begin
           if (tb_sb_next[r] == 3) tb_balance[r]--;
           tb_sb_next[r] = (tb_sb_next[r] + 1) % 4;
         end
+        fgr = cfg_ref_fgr || tb_sb_next[r] != 0;
+        lowering = tb_lowered || fgr != tb_fgr[r];
+        if (fgr != tb_fgr[r]) tb_balance[r] = convert_balance(tb_balance[r], tb_fgr[r]);
+        tb_fgr[r] = fgr;
+
+        outside = tb_balance[r] > int'(cfg_ref_postpone) || tb_balance[r] < -int'(cfg_ref_pullin);
+        if (lowering && outside && !tb_excursion[r]) begin
+          tb_excursion[r] = 1'b1;
+          tb_lowest[r] = tb_balance[r];
+          tb_start[r] = tb_balance[r];
+        end
+        if (tb_excursion[r] && tb_balance[r] < tb_lowest[r]) tb_lowest[r] = tb_balance[r];
+        if (tb_excursion[r] && dut.u_ref.interval_end[r] && !outside) tb_excursion[r] = 1'b0;
       end
+      tb_lowered = 1'b0;
     end
   end
 
@@ -232,69 +385,62 @@
     int owed;
     int limit;
     int worst;
-    int ceiling[RANKS];
+    int lowest[RANKS];
     bit back_in[RANKS];
-    longint applied;
 
     dram.set_refresh_check(1'b0);
+    dram.set_refresh_mode_check(1'b0);
     for (int attempt = 0; attempt < 8; attempt++) begin
       miss_traffic();
       limit = 0;
-      while (dut.u_ref.g_rank[0].balance_reg < 6 && limit < 40000) begin
+      while (tb_balance[0] < 6 && limit < 40000) begin
         tick();
         limit++;
       end
       traffic_stop = 1'b1;
       drain("ref_apply_balance traffic", 40000);
-      owed = int'(dut.u_ref.g_rank[0].balance_reg);
+      owed = tb_balance[0];
       $display("attempt %0d: rank 0 owes %0d at cycle %0d", attempt, owed, cycle);
       if (owed >= 3) break;
     end
     if (owed < 3) fail($sformatf("rank 0 owes only %0d at the apply", owed));
 
-    // take the balance the rank has now, then follow it across the apply
-    tb_balance[0] = int'(dut.u_ref.g_rank[0].balance_reg);
-    tb_sb_next[0] = int'(dut.u_ref.g_rank[0].sb_bank_reg);
-    tb_balance[RANKS-1] = int'(dut.u_ref.g_rank[RANKS-1].balance_reg);
-    tb_sb_next[RANKS-1] = int'(dut.u_ref.g_rank[RANKS-1].sb_bank_reg);
-    tb_track = 1'b1;
     tick();
     if (cfg_ref_fgr != 1'b1 || !idle) fail("apply not at an idle block in same-bank mode");
+    for (int r = 0; r < RANKS; r++)
+      $display("rank %0d: balance %0d in fine-granularity refreshes, set at index %0d at the apply", r,
+               tb_balance[r], tb_sb_next[r]);
     ref_apply(1'b0, 1'b0, 2, 3);
-    applied = cycle;
-
-    // the commands of the apply cycle count under same-bank mode, the later ones under normal mode
     for (int r = 0; r < RANKS; r++) begin
-      $display("rank %0d: balance %0d in fine-granularity refreshes at the apply", r, tb_balance[r]);
-      tb_balance[r] = convert_balance(tb_balance[r], 1'b1);
-      tb_sb_next[r] = 0;
-      ceiling[r] = (tb_balance[r] > 2 ? tb_balance[r] : 2) + 1;
+      lowest[r] = 64;
       back_in[r] = 1'b0;
     end
 
+    // From the rank's change of mode its debt may exceed POSTPONE by at most one above its lowest
+    // value, until it is back inside for good.
     miss_traffic();
     worst = 0;
-    while (cycle < applied + 12 * int'(cfg_t_refi)) begin
+    while (cycle < applied_at + 12 * int'(cfg_t_refi)) begin
       tick();
       if (tb_balance[0] > worst) worst = tb_balance[0];
       for (int r = 0; r < RANKS; r++) begin
+        if (tb_fgr[r]) continue;
         if (tb_balance[r] <= 2 && tb_balance[r] >= -3) back_in[r] = 1'b1;
         else if (back_in[r]) fail($sformatf("rank %0d balance %0d left the bounds again", r, tb_balance[r]));
-        if (tb_balance[r] > ceiling[r] || tb_balance[r] < -3)
-          fail($sformatf("rank %0d balance %0d after the apply", r, tb_balance[r]));
+        if (!back_in[r] && lowest[r] != 64 && tb_balance[r] > lowest[r] + 1)
+          fail($sformatf("rank %0d balance %0d, lowest since the apply %0d", r, tb_balance[r], lowest[r]));
+        if (tb_balance[r] < -3) fail($sformatf("rank %0d balance %0d after the apply", r, tb_balance[r]));
+        if (tb_balance[r] < lowest[r]) lowest[r] = tb_balance[r];
       end
     end
     traffic_stop = 1'b1;
     drain("ref_apply_balance", 40000);
     $display("rank 0: %0d owed before the apply, worst balance after it %0d", owed, worst);
-    for (int r = 0; r < RANKS; r++)
-      if (!back_in[r]) fail($sformatf("rank %0d balance never came back inside POSTPONE 2", r));
     for (int r = 0; r < RANKS; r++) begin
-      int found;
-      found = 0;
-      foreach (ref_seen_op[r][i])
-        if (ref_seen_op[r][i] == int'(`LH_OP_REFSB) && ref_seen_at[r][i] > applied) found++;
-      if (found != 0) fail($sformatf("rank %0d: %0d REFSB in normal mode", r, found));
+      if (!back_in[r]) fail($sformatf("rank %0d balance never came back inside POSTPONE 2", r));
+      if (count_after(r, int'(`LH_OP_REFSB), -1, applied_at) > 3)
+        fail($sformatf("rank %0d: REFSB in normal mode beyond its set", r));
+      check_set_order(r, "after the apply");
     end
   endtask
 
