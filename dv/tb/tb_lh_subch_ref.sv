@@ -76,13 +76,6 @@
     fail($sformatf("%s: no REFSB after the apply", what));
   endtask
 
-  function automatic void check_no_refsb(int r, int from, longint after, string what);
-    for (int i = from; i < ref_seen_op[r].size(); i++)
-      if (ref_seen_op[r][i] == int'(`LH_OP_REFSB) && ref_seen_at[r][i] > after)
-        fail($sformatf("%s: REFSB index %0d at cycle %0d in normal mode", what, ref_seen_index[r][i],
-                       ref_seen_at[r][i]));
-  endfunction
-
   // every REFSB of a rank since init done in sets from index 0, and every REFAB between sets
   function automatic void check_set_order(int r, string what);
     int expected;
@@ -132,6 +125,7 @@
 
   // testbench balance against the bounds in force, in every cycle while the watch is on
   bit bounds_watch;
+  bit bounds_failed[RANKS];
   string bounds_what;
   int bounds_worst;
 
@@ -147,11 +141,11 @@
           if (tb_start[r] < low) low = tb_start[r];
         end
         if (tb_balance[r] > bounds_worst) bounds_worst = tb_balance[r];
-        if (tb_balance[r] > high || tb_balance[r] < low) begin
+        if ((tb_balance[r] > high || tb_balance[r] < low) && !bounds_failed[r]) begin
           fail($sformatf("%s: rank %0d balance %0d at cycle %0d, POSTPONE %0d, PULLIN %0d%s", bounds_what, r,
                          tb_balance[r], cycle, cfg_ref_postpone, cfg_ref_pullin,
                          tb_excursion[r] ? " after lowered bounds" : ""));
-          bounds_watch = 1'b0;
+          bounds_failed[r] = 1'b1;
         end
       end
   end
@@ -289,11 +283,9 @@
       rcd_apply(rcd);
       previous = applied_at;
       if (!one_after_another) tick(300);
-      for (int r = 0; r < RANKS; r++) check_set_order(r, $sformatf("round %0d", round));
-      if (errors != 0) return;
     end
-    bounds_watch = 1'b0;
     watch_bounds(cycle + 2 * int'(cfg_t_refi2), "after the applies");
+    for (int r = 0; r < RANKS; r++) check_set_order(r, "after the applies");
     completed = count_after(0, int'(`LH_OP_REFSB), 3, 0);
     $display("rank 0: %0d sets completed, largest balance %0d during the applies, balance %0d at the end",
              completed, bounds_worst, tb_balance[0]);
