@@ -1050,16 +1050,26 @@ across it. The rank's own mode is the configured one, except that a rank whose
 index is not 0 after counting the command on the pins stays in fine-granularity
 same-bank mode. After an apply that leaves same-bank refresh such a rank keeps
 its interval length, balance units and REFSB until the REFSB of index 3 is on
-the pins, and in that cycle the balance is counted and then converted. The
-index includes the command on the pins so that the picker never sees the rank
-turn to REFAB in mid-set. While it keeps the old mode, ``ref_due`` is set
+the pins, and in that cycle the balance is counted and then converted.
+
+The count takes the command on the pins at once, but the mode shown to the
+scheduler (``ref_sb`` and the units of the flags) comes from flops only,
+because ``ref_urgent`` feeds the ACT picks. In the cycle in which a REFSB on
+the pins opens or closes a set, the flags therefore still show the mode of the
+cycle before. A REFSB of index 0 on the pins in the first cycle of an apply
+that leaves same-bank refresh shows the new mode for that cycle, but no
+refresh of the rank can be chosen then, because ``lh_bank`` masks the refresh
+readiness of a rank while a row command to it other than an ACT or PRE is in
+the issue register. While the rank keeps the old mode, ``ref_due`` is set
 whenever ``ref_pull_ok`` is, so the rest of the set issues at once and wakes
-the rank from power-down. The apply is not held back until no set is in
-progress instead, because the picker can still choose a REFSB of index 0 in
-cycle q or q + 1 of the apply under the old values, which no term of
-quiescence can see. ``cfg_timing_epoch`` is not used by the logic and
-stays on the port for the bound checker. A refused apply changes no active
-value and so leaves the refresh state unchanged.
+the rank from power-down.
+
+The apply is not held back until no set is in progress instead, because the
+picker can still choose a REFSB of index 0 in cycle q or q + 1 of the apply
+under the old values, which no term of quiescence can see.
+``cfg_timing_epoch`` is not used by the logic and stays on the port for the
+bound checker. A refused apply changes no active value and so leaves the
+refresh state unchanged.
 
 lh_phy
 ~~~~~~

@@ -108,6 +108,9 @@ module lh_ref (
       reg                          fgr_chosen_reg;
       reg                          sb_chosen_reg;
       wire                         set_open;
+      reg                          set_open_reg;
+      wire                         count_fgr;
+      wire                         count_change;
       wire                         rank_fgr;
       wire                         rank_sb;
       wire                         fgr_change;
@@ -139,26 +142,32 @@ module lh_ref (
       // refresh mode of the rank
       // A set in progress is always completed. After an apply that leaves same-bank refresh the
       // rank keeps the old mode, with its units and interval, until the REFSB of index 3. The
-      // REFSB on the pins counts here, so that the picker never sees a REFAB turn in mid-set.
-      assign set_open = sb_bank_next != {INDEX_W{1'b0}};
-      assign rank_sb  = sb_mode || set_open;
-      assign rank_fgr = cfg_ref_fgr || set_open;
-      assign set_kept = !sb_mode && set_open;
+      // balance counts the REFSB on the pins at once, but the picker sees the mode from flops
+      // only, because ref_urgent is on the ACT pick path of lh_sched. So for one cycle after a
+      // set opens or closes the flags can lag the count.
+      assign set_open  = sb_bank_next != {INDEX_W{1'b0}};
+      assign count_fgr = cfg_ref_fgr || set_open;
+      assign rank_sb   = sb_mode || set_open_reg;
+      assign rank_fgr  = cfg_ref_fgr || set_open_reg;
+      assign set_kept  = !sb_mode && set_open_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           fgr_chosen_reg <= 1'b0;
           sb_chosen_reg  <= 1'b0;
+          set_open_reg   <= 1'b0;
         end else begin
-          fgr_chosen_reg <= rank_fgr;
+          fgr_chosen_reg <= count_fgr;
           sb_chosen_reg  <= rank_sb;
+          set_open_reg   <= set_open;
         end
       end
 
+      assign count_change = fgr_chosen_reg != count_fgr;
       assign fgr_change = fgr_chosen_reg != rank_fgr;
 
       // interval timer
-      assign interval_next = rank_fgr ? interval_fine : interval_normal;
+      assign interval_next = count_fgr ? interval_fine : interval_normal;
       assign interval_end[r] = rank_run && (timer_reg == interval_reg - 1'b1);
 
       always @(*) begin
@@ -208,9 +217,9 @@ module lh_ref (
 
         if (!rank_run) begin
           balance_next = {BALANCE_W{1'b0}};
-        end else if (fgr_change && fgr_chosen_reg) begin
+        end else if (count_change && fgr_chosen_reg) begin
           balance_next = balance_half;
-        end else if (fgr_change) begin
+        end else if (count_change) begin
           balance_next = (balance_count > DOUBLE_MAX) ? BALANCE_MAX : {balance_count[BALANCE_W-2:0], 1'b0};
         end else begin
           balance_next = balance_count;
@@ -238,7 +247,7 @@ module lh_ref (
       assign ref_sb[r] = rank_sb;
       assign ref_sb_bank[r*INDEX_W+:INDEX_W] = rank_sb ? sb_bank_reg : {INDEX_W{1'b0}};
 
-      assign window_last = rank_fgr ? window_fine : window_normal;
+      assign window_last = count_fgr ? window_fine : window_normal;
 
       // a window ends after cfg_rh_window refreshes, twice that in fgr mode
       assign window_end = rank_run && refresh_done && (window_count_reg >= window_last);

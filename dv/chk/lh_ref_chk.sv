@@ -83,6 +83,7 @@ module lh_ref_chk (
     logic set_open;
     logic kept;
     logic mode_fgr;
+    logic view_fgr;
     logic mode_fgr_seen;
     logic mode_change;
     logic lowering;
@@ -110,12 +111,14 @@ module lh_ref_chk (
       if (!rank_run) index_next = 2'd0;
       else if (ref_issue[r]) index_next = sb_seen[r] ? index + 2'd1 : 2'd0;
       set_open = index_next != 2'd0;
-      kept = !cfg_sb && set_open;
+      kept = !cfg_sb && index != 2'd0;
 
-      // a rank with a set in progress keeps fine granularity until the set is complete
+      // A rank with a set in progress keeps fine granularity until the set is complete. The count
+      // takes the REFSB on the pins at once, the flags a cycle later.
       mode_fgr = cfg_ref_fgr || set_open;
       mode_change = reset_done && mode_fgr != mode_fgr_seen;
-      view = mode_change ? convert(balance, mode_fgr_seen) : balance;
+      view_fgr = cfg_ref_fgr || index != 2'd0;
+      view = reset_done && view_fgr != mode_fgr_seen ? convert(balance, mode_fgr_seen) : balance;
       balance_next = balance + int'(interval_end[r]) - int'(done);
       if (mode_change) balance_next = convert(balance_next, mode_fgr_seen);
       outside = balance_next > postpone || balance_next < -pullin;
@@ -167,7 +170,7 @@ module lh_ref_chk (
     // same-bank refresh in fgr mode with sb_en, and outside it only to complete a set
     a_sb_mode :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                     ref_sb[r] == (cfg_sb || set_open));
+                     ref_sb[r] == (cfg_sb || index != 2'd0));
     a_sb_bank_idle :
     assert property (@(posedge clk) disable iff (!rst_n) !ref_sb[r] |->
                      ref_sb_bank[2*r+:2] == 2'd0);

@@ -343,9 +343,17 @@
           tb_balance[r]--;
           tb_sb_next[r] = 0;
         end
+        // a set counts only when its four REFSB come in index order, and index 0 starts a new one
         if (int'(m_phy_cmd0[`LH_C_RANK]) == r && op == int'(`LH_OP_REFSB)) begin
-          if (tb_sb_next[r] == 3) tb_balance[r]--;
-          tb_sb_next[r] = (tb_sb_next[r] + 1) % 4;
+          int index;
+          index = int'(m_phy_cmd0[`LH_C_BANK+:2]);
+          if (index == 0) tb_sb_next[r] = 0;
+          if (index == tb_sb_next[r]) begin
+            if (index == 3) tb_balance[r]--;
+            tb_sb_next[r] = (index + 1) % 4;
+          end else begin
+            tb_sb_next[r] = 0;
+          end
         end
         fgr = cfg_ref_fgr || tb_sb_next[r] != 0;
         lowering = tb_lowered || fgr != tb_fgr[r];
