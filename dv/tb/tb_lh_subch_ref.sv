@@ -261,7 +261,7 @@
     longint previous;
 
     one_after_another = $test$plusargs("chain");
-    rounds = one_after_another ? 12 : 8;
+    rounds = one_after_another ? 24 : 8;
     index = one_after_another ? 2 : 1;
     if (!one_after_another) cfg_t_refi2 = 16'(4 * int'(cfg_t_rfcsb));
     ref_apply(1'b1, 1'b1, 2, 1);
