@@ -106,6 +106,53 @@ module tb_lh_subch;
   logic [12:0] rh_l;
   logic [1:0] rh_radius;
 
+  // design inputs
+  // The design takes copies made at the falling edge and at the end of the setup at time 1,
+  // because Verilator evaluates all logic fed by a variable that a task writes again at every
+  // clock edge. The tasks write them only at a falling edge, so a copy changes in the same step.
+  logic [7:0] cfg_t_rcd_dut;
+  logic [7:0] cfg_t_rp_dut;
+  logic [7:0] cfg_t_ras_dut;
+  logic [7:0] cfg_t_rc_dut;
+  logic [7:0] cfg_t_rrd_s_dut;
+  logic [7:0] cfg_t_rrd_l_dut;
+  logic [7:0] cfg_t_ccd_s_dut;
+  logic [7:0] cfg_t_ccd_l_dut;
+  logic [7:0] cfg_t_faw_dut;
+  logic [7:0] cfg_t_wtr_s_dut;
+  logic [7:0] cfg_t_wtr_l_dut;
+  logic [7:0] cfg_t_rtw_dut;
+  logic [7:0] cfg_t_rtp_dut;
+  logic [7:0] cfg_t_wr_dut;
+  logic [7:0] cfg_t_rank_dut;
+  logic [9:0] cfg_t_rfc1_dut;
+  logic [9:0] cfg_t_rfcsb_dut;
+  logic [15:0] cfg_t_refi_dut;
+  logic [15:0] cfg_t_refi2_dut;
+  logic cfg_ref_fgr_dut;
+  logic cfg_ref_sb_en_dut;
+  logic [3:0] cfg_ref_postpone_dut;
+  logic [3:0] cfg_ref_pullin_dut;
+  logic cfg_timing_epoch_dut = 1'b0;
+  logic [5:0] cfg_lat_rl_dut;
+  logic [5:0] cfg_lat_wl_dut;
+  logic [5:0] cfg_wm_high_dut;
+  logic [5:0] cfg_wm_low_dut;
+  logic [15:0] cfg_age_cap_dut;
+  logic [15:0] cfg_ins_age_cap_dut;
+  logic [7:0] cfg_rank_run_dut;
+  logic [6:0] cfg_port_cap_rd_dut;
+  logic [5:0] cfg_port_cap_wr_dut;
+  logic [1:0] cfg_page_policy_dut;
+  logic [15:0] cfg_page_idle_close_dut;
+  logic [1:0] rate_dut;
+  logic [12:0] rh_t_dut;
+  logic [12:0] rh_l_dut;
+  logic [1:0] rh_radius_dut;
+  logic rst_n_dut = 1'b0;
+  logic scrub_on_dut = 1'b0;
+  logic [23:0] scrub_interval_dut = 24'd1;
+
   // port side
   logic [PORTS-1:0] rd_voq_valid;
   logic [PORTS*`LH_RQ_W-1:0] rd_voq_req;
@@ -142,48 +189,48 @@ module tb_lh_subch;
 
   lh_subch dut (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_dut),
       .cg_test_en(1'b0),
-      .cfg_t_rcd(cfg_t_rcd),
-      .cfg_t_rp(cfg_t_rp),
-      .cfg_t_ras(cfg_t_ras),
-      .cfg_t_rc(cfg_t_rc),
-      .cfg_t_rrd_s(cfg_t_rrd_s),
-      .cfg_t_rrd_l(cfg_t_rrd_l),
-      .cfg_t_ccd_s(cfg_t_ccd_s),
-      .cfg_t_ccd_l(cfg_t_ccd_l),
-      .cfg_t_faw(cfg_t_faw),
-      .cfg_t_wtr_s(cfg_t_wtr_s),
-      .cfg_t_wtr_l(cfg_t_wtr_l),
-      .cfg_t_rtw(cfg_t_rtw),
-      .cfg_t_rtp(cfg_t_rtp),
-      .cfg_t_wr(cfg_t_wr),
-      .cfg_t_rank(cfg_t_rank),
-      .cfg_t_rfc1(cfg_t_rfc1),
-      .cfg_t_rfcsb(cfg_t_rfcsb),
-      .cfg_t_refi(cfg_t_refi),
-      .cfg_t_refi2(cfg_t_refi2),
-      .cfg_ref_fgr(cfg_ref_fgr),
-      .cfg_ref_sb_en(cfg_ref_sb_en),
-      .cfg_ref_postpone(cfg_ref_postpone),
-      .cfg_ref_pullin(cfg_ref_pullin),
-      .cfg_timing_epoch(cfg_timing_epoch),
-      .cfg_lat_rl(cfg_lat_rl),
-      .cfg_lat_wl(cfg_lat_wl),
-      .cfg_wm_high(cfg_wm_high),
-      .cfg_wm_low(cfg_wm_low),
-      .cfg_age_cap(cfg_age_cap),
-      .cfg_ins_age_cap(cfg_ins_age_cap),
-      .cfg_rank_run(cfg_rank_run),
-      .cfg_port_cap_rd(cfg_port_cap_rd),
-      .cfg_port_cap_wr(cfg_port_cap_wr),
-      .cfg_page_policy(cfg_page_policy),
-      .cfg_page_idle_close(cfg_page_idle_close),
-      .rate(rate),
+      .cfg_t_rcd(cfg_t_rcd_dut),
+      .cfg_t_rp(cfg_t_rp_dut),
+      .cfg_t_ras(cfg_t_ras_dut),
+      .cfg_t_rc(cfg_t_rc_dut),
+      .cfg_t_rrd_s(cfg_t_rrd_s_dut),
+      .cfg_t_rrd_l(cfg_t_rrd_l_dut),
+      .cfg_t_ccd_s(cfg_t_ccd_s_dut),
+      .cfg_t_ccd_l(cfg_t_ccd_l_dut),
+      .cfg_t_faw(cfg_t_faw_dut),
+      .cfg_t_wtr_s(cfg_t_wtr_s_dut),
+      .cfg_t_wtr_l(cfg_t_wtr_l_dut),
+      .cfg_t_rtw(cfg_t_rtw_dut),
+      .cfg_t_rtp(cfg_t_rtp_dut),
+      .cfg_t_wr(cfg_t_wr_dut),
+      .cfg_t_rank(cfg_t_rank_dut),
+      .cfg_t_rfc1(cfg_t_rfc1_dut),
+      .cfg_t_rfcsb(cfg_t_rfcsb_dut),
+      .cfg_t_refi(cfg_t_refi_dut),
+      .cfg_t_refi2(cfg_t_refi2_dut),
+      .cfg_ref_fgr(cfg_ref_fgr_dut),
+      .cfg_ref_sb_en(cfg_ref_sb_en_dut),
+      .cfg_ref_postpone(cfg_ref_postpone_dut),
+      .cfg_ref_pullin(cfg_ref_pullin_dut),
+      .cfg_timing_epoch(cfg_timing_epoch_dut),
+      .cfg_lat_rl(cfg_lat_rl_dut),
+      .cfg_lat_wl(cfg_lat_wl_dut),
+      .cfg_wm_high(cfg_wm_high_dut),
+      .cfg_wm_low(cfg_wm_low_dut),
+      .cfg_age_cap(cfg_age_cap_dut),
+      .cfg_ins_age_cap(cfg_ins_age_cap_dut),
+      .cfg_rank_run(cfg_rank_run_dut),
+      .cfg_port_cap_rd(cfg_port_cap_rd_dut),
+      .cfg_port_cap_wr(cfg_port_cap_wr_dut),
+      .cfg_page_policy(cfg_page_policy_dut),
+      .cfg_page_idle_close(cfg_page_idle_close_dut),
+      .rate(rate_dut),
       .cfg_map_row_bits(5'd16),
-      .cfg_rh_radius(rh_radius),
-      .cfg_rh_t(rh_t),
-      .cfg_rh_l(rh_l),
+      .cfg_rh_radius(rh_radius_dut),
+      .cfg_rh_t(rh_t_dut),
+      .cfg_rh_l(rh_l_dut),
       .cfg_rh_prob(16'h0800),
       .cfg_rh_seed(32'h2545_F491),
       .cfg_rh_window(16'd8192),
@@ -235,9 +282,9 @@ module tb_lh_subch;
       .ecc_mark_device('0),
       .ecc_event_valid(ecc_event_valid),
       .ecc_event(ecc_event),
-      .scrub_run(scrub_on),
-      .cfg_scrub_enable(scrub_on),
-      .cfg_scrub_interval(scrub_interval),
+      .scrub_run(scrub_on_dut),
+      .cfg_scrub_enable(scrub_on_dut),
+      .cfg_scrub_interval(scrub_interval_dut),
       .cfg_map_two_ranks(RANKS > 1),
       .scrub_pass_event(scrub_pass_event),
       .rank_state(),
@@ -254,7 +301,7 @@ module tb_lh_subch;
       .WL(WL)
   ) dram (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_dut),
       .cmd0(m_phy_cmd0),
       .cmd1(m_phy_cmd1),
       .wdata_valid(m_phy_wdata_valid),
@@ -302,6 +349,52 @@ module tb_lh_subch;
   int scrub_passes;
   logic scrub_on = 1'b0;
   logic [23:0] scrub_interval = 24'd1;
+  bit configured = 1'b0;
+
+  always @(negedge clk or posedge configured) begin
+    cfg_t_rcd_dut <= cfg_t_rcd;
+    cfg_t_rp_dut <= cfg_t_rp;
+    cfg_t_ras_dut <= cfg_t_ras;
+    cfg_t_rc_dut <= cfg_t_rc;
+    cfg_t_rrd_s_dut <= cfg_t_rrd_s;
+    cfg_t_rrd_l_dut <= cfg_t_rrd_l;
+    cfg_t_ccd_s_dut <= cfg_t_ccd_s;
+    cfg_t_ccd_l_dut <= cfg_t_ccd_l;
+    cfg_t_faw_dut <= cfg_t_faw;
+    cfg_t_wtr_s_dut <= cfg_t_wtr_s;
+    cfg_t_wtr_l_dut <= cfg_t_wtr_l;
+    cfg_t_rtw_dut <= cfg_t_rtw;
+    cfg_t_rtp_dut <= cfg_t_rtp;
+    cfg_t_wr_dut <= cfg_t_wr;
+    cfg_t_rank_dut <= cfg_t_rank;
+    cfg_t_rfc1_dut <= cfg_t_rfc1;
+    cfg_t_rfcsb_dut <= cfg_t_rfcsb;
+    cfg_t_refi_dut <= cfg_t_refi;
+    cfg_t_refi2_dut <= cfg_t_refi2;
+    cfg_ref_fgr_dut <= cfg_ref_fgr;
+    cfg_ref_sb_en_dut <= cfg_ref_sb_en;
+    cfg_ref_postpone_dut <= cfg_ref_postpone;
+    cfg_ref_pullin_dut <= cfg_ref_pullin;
+    cfg_timing_epoch_dut <= cfg_timing_epoch;
+    cfg_lat_rl_dut <= cfg_lat_rl;
+    cfg_lat_wl_dut <= cfg_lat_wl;
+    cfg_wm_high_dut <= cfg_wm_high;
+    cfg_wm_low_dut <= cfg_wm_low;
+    cfg_age_cap_dut <= cfg_age_cap;
+    cfg_ins_age_cap_dut <= cfg_ins_age_cap;
+    cfg_rank_run_dut <= cfg_rank_run;
+    cfg_port_cap_rd_dut <= cfg_port_cap_rd;
+    cfg_port_cap_wr_dut <= cfg_port_cap_wr;
+    cfg_page_policy_dut <= cfg_page_policy;
+    cfg_page_idle_close_dut <= cfg_page_idle_close;
+    rate_dut <= rate;
+    rh_t_dut <= rh_t;
+    rh_l_dut <= rh_l;
+    rh_radius_dut <= rh_radius;
+    rst_n_dut <= rst_n;
+    scrub_on_dut <= scrub_on;
+    scrub_interval_dut <= scrub_interval;
+  end
   logic ecc_event_valid;
   logic [`LH_EV_W-1:0] ecc_event;
   logic scrub_pass_event;
@@ -1858,6 +1951,7 @@ module tb_lh_subch;
       end
       default: ;
     endcase
+    configured = 1'b1;
 
     // reset, then wait for the device to finish initialization
     rst_n = 1'b0;
