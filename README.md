@@ -131,31 +131,42 @@ runs one job per core and starts the two top-level builds first, then the
 top-level runs in the order of their CPU times. The mutant rows run two at a
 time below 8 cores and four from 8. Every testbench binary that two or more
 rows build is first built once from the unmutated RTL, so that each row takes
-the objects of unchanged RTL from the object cache. The stage logs and times are
+the objects of unchanged RTL from the object cache. The cache key is the
+compiler, the flags, the source and the digest of the headers that it can
+include, so a row compiles only the objects whose generated code changed and
+runs no preprocessor over the others. The stage logs and times are
 placed in `build/ci`. Every build and run writes its wall and CPU seconds to
 `build/times`, and `make test` lists the longest of them.
 
 The stages overlap and each keeps its cores busy, so the wall time of
 `make ci` on a machine of few cores follows its total CPU time. The table
 gives the CPU seconds (user and system) of each stage on the 8-core machine
-under the load of other jobs. The mutant figure adds the rows of the other
-units in the last `make mutants` (about 850) to the twelve subchannel rows run
-alone with `scripts/mutants.sh run` (about 3,000, under memory pressure from
-other jobs, before the cache was seeded with an unmutated build). The whole
-`make ci` has not been rerun with the present flags.
+under the load of other jobs. The test run figure is that of the last whole
+`make test` less what the subchannel testbench saved since. Its configuration
+and reset now reach the design through copies made at the falling edge, and
+the 35 subchannel runs took 302 CPU seconds instead of 622, each run once
+with the binary of `make build/subch_random/Vtb_lh_subch` and the plusargs of
+its `make test-subch_NAME` target. The mutant figure adds the rows of the
+other units in the last `make mutants` (about 850, before the present object
+cache key) to the twelve subchannel rows run alone with `scripts/mutants.sh
+run` (2,891, with 417 of it for the unmutated build that seeds the cache). A
+subchannel row takes 126 to 157 CPU seconds to build when the mutation leaves
+the generated headers unchanged and about 325 when it changes them, because
+every generated source includes every generated header. The whole `make ci`
+has not been rerun with the present flags.
 
 | stage | CPU s | measured by |
 |---|---|---|
 | lint | 200 | `make lint` |
 | elaboration | 118 | `make elab` |
-| test builds | 2,724 | the builds of `make test`, with `lh_mit_random` (79) and `subch_random` (590) from `make build/lh_mit_random/Vtb_lh_mit` and `make build/subch_random/Vtb_lh_subch` |
-| test runs | 5,933 | the runs of `make test`, with `top_rh_benign_acts_seq`, `_random` and `_zipf` (262, 266 and 266) from `make test-top_rh_benign_acts_seq` and so on |
+| test builds | 2,711 | the builds of `make test`, with `lh_mit_random` (79) and `subch_random` (577) from `make build/lh_mit_random/Vtb_lh_mit` and `make build/subch_random/Vtb_lh_subch` |
+| test runs | 5,614 | the runs of `make test`, with `top_rh_benign_acts_seq`, `_random` and `_zipf` (262, 266 and 266) from `make test-top_rh_benign_acts_seq` and so on, and the subchannel runs as above |
 | proofs | 368 | the process times that SymbiYosys reports for the tasks of `make formal`, and the model check |
-| mutant rows | about 3,850 | `make mutants`, `scripts/mutants.sh run` |
-| total | about 13,200 | |
+| mutant rows | about 3,740 | `make mutants`, `scripts/mutants.sh run` |
+| total | about 12,750 | |
 
-Two cores therefore need about 110 minutes with nothing else running. The
-longest chain is much shorter, the top-level build (952 CPU seconds on two
+Two cores therefore need about 106 minutes with nothing else running. The
+longest chain is much shorter, the top-level build (929 CPU seconds on two
 jobs, `make build/top_smoke/Vtb_lh_top`) followed by the 640,000-cycle run of
 `top_rh_benign_acts_seqbw` (about 930).
 
