@@ -98,6 +98,7 @@ module lh_ddr5_model
     device.set_timing(T_XS_DLL, TXS_DLL_NCK);
     device.set_refresh(REF_FGR, REF_SB_EN, REF_POSTPONE, REF_PULLIN, refi, refi2);
     device.reset_latency = RESET_LATENCY;
+    device.refresh_trace = $test$plusargs("ddr5_refresh_trace");
     init_done = 1'b0;
     rdata_valid = 1'b0;
     rdata = '0;
@@ -139,8 +140,22 @@ module lh_ddr5_model
     device.set_refresh_check(on);
   endfunction
 
-  function automatic void timing_applied();
-    device.timing_applied();
+  // a timing apply from its APB access cycle, and the STATUS reads that place its cycle q
+  function automatic void timing_apply(longint access, bit fgr, bit sb_en, int postpone, int pullin, int refi_nck,
+                                       int refi2_nck);
+    device.timing_apply(access, fgr, sb_en, postpone, pullin, refi_nck, refi2_nck);
+  endfunction
+
+  function automatic void timing_status(longint access, bit pending);
+    device.timing_status(access, pending);
+  endfunction
+
+  function automatic int refresh_balance(int rank);
+    return device.refresh_balance(rank);
+  endfunction
+
+  function automatic void refresh_finish();
+    device.refresh_finish();
   endfunction
 
   function automatic void set_refresh_mode_check(bit on);

@@ -41,6 +41,8 @@ package lh_ddr5_pkg;
     V_TXS,
     V_TXS_DLL,
     V_REF_OWED,
+    V_REF_BANK,
+    V_APPLY_UNSEEN,
     V_KINDS
   } violation_e;
 
@@ -131,6 +133,8 @@ package lh_ddr5_pkg;
       V_TXS: return "tXS";
       V_TXS_DLL: return "tXS_DLL";
       V_REF_OWED: return "SRE with a refresh owed";
+      V_REF_BANK: return "bank refresh postponed too far";
+      V_APPLY_UNSEEN: return "timing apply with no STATUS read to place it";
       default: return "unknown";
     endcase
   endfunction
@@ -185,6 +189,7 @@ package lh_ddr5_pkg;
   localparam int MAX_BGS = 8;
   localparam int BANKS = 4;
   localparam longint NEVER = -(longint'(1) << 40);
+  localparam longint NEVER_AFTER = longint'(1) << 40;
   localparam int POWER_ACTIVE = 0;
   localparam int POWER_DOWN = 1;
   localparam int POWER_SELF_REFRESH = 2;
@@ -272,6 +277,7 @@ package lh_ddr5_pkg;
     int rate;
     bit refresh_check;
     bit refresh_mode_check;
+    bit refresh_trace;
     int unwritten_mode;
 
     // violations
@@ -311,15 +317,79 @@ package lh_ddr5_pkg;
     longint sre_at[MAX_RANKS];
     longint srx_at[MAX_RANKS];
 
-    // refresh accounting
+    // refresh accounting, balances of intervals ended less refreshes done
     bit ref_running[MAX_RANKS];
     longint ref_next_end[MAX_RANKS];
     longint ref_ends[MAX_RANKS][$];
-    int ref_due_exact[MAX_RANKS];
-    int ref_due_late[MAX_RANKS];
-    int ref_done[MAX_RANKS];
+    int ref_end_weight[MAX_RANKS][$];
+    int ref_owed_exact[MAX_RANKS];
+    int ref_owed_late[MAX_RANKS];
+    int ref_bank_owed[MAX_RANKS][BANKS];
     int ref_sb_next[MAX_RANKS];
-    bit ref_sb_restart[MAX_RANKS];
+    // the mode of each rank, which lags the configured one while it completes a set
+    bit ref_rank_fgr[MAX_RANKS];
+    bit ref_rank_sb[MAX_RANKS];
+    bit ref_kept_lowered[MAX_RANKS];
+    // outside the bounds after an apply: lowest debt since then, and the credit it started with
+    bit ref_outside[MAX_RANKS];
+    int ref_lowest[MAX_RANKS];
+    int ref_credit_start[MAX_RANKS];
+    // weights of the interval that was in progress at an apply that changed FGR, -1 for none
+    int ref_mixed_exact[MAX_RANKS];
+    int ref_mixed_late[MAX_RANKS];
+    int ref_count[MAX_RANKS];
+    int ref_most_owed[MAX_RANKS];
+    int ref_most_ahead[MAX_RANKS];
+
+    // A timing apply seen at the APB port switches the refresh mode at the pins in cycle q + 3.
+    // Until STATUS shows where q lies, the refresh commands wait here, so that the accounting
+    // can take them on either side of the switch.
+    typedef struct {
+      bit fgr;
+      bit sb_en;
+      int postpone;
+      int pullin;
+      int interval_nck;
+      int interval2_nck;
+    } refresh_mode_t;
+
+    typedef struct {
+      longint cycle;
+      int rank;
+      bit same_bank;
+      int bank;
+    } refresh_command_t;
+
+    bit apply_waiting;
+    refresh_mode_t apply_mode;
+    longint apply_access;
+    longint apply_earliest;
+    longint apply_latest;
+    refresh_command_t apply_held[$];
+    bit trial;
+    int trial_violations;
+
+    // copy of the accounting from before the earliest switch
+    bit saved_running[MAX_RANKS];
+    longint saved_next_end[MAX_RANKS];
+    longint saved_ends[MAX_RANKS][$];
+    int saved_end_weight[MAX_RANKS][$];
+    int saved_owed_exact[MAX_RANKS];
+    int saved_owed_late[MAX_RANKS];
+    int saved_bank_owed[MAX_RANKS][BANKS];
+    int saved_sb_next[MAX_RANKS];
+    bit saved_rank_fgr[MAX_RANKS];
+    bit saved_rank_sb[MAX_RANKS];
+    bit saved_kept_lowered[MAX_RANKS];
+    bit saved_outside[MAX_RANKS];
+    int saved_lowest[MAX_RANKS];
+    int saved_credit_start[MAX_RANKS];
+    int saved_mixed_exact[MAX_RANKS];
+    int saved_mixed_late[MAX_RANKS];
+    int saved_count[MAX_RANKS];
+    int saved_most_owed[MAX_RANKS];
+    int saved_most_ahead[MAX_RANKS];
+    refresh_mode_t saved_mode;
 
     // disturbance oracle: aggressor ACTs per victim since its last refresh
     typedef struct {
@@ -354,6 +424,10 @@ package lh_ddr5_pkg;
 
     // reporting
     function void flag(int kind, string text);
+      if (trial) begin
+        trial_violations++;
+        return;
+      end
       violations++;
       violation_counts[kind]++;
       if (violation_counts[kind] <= print_limit)
@@ -377,8 +451,8 @@ package lh_ddr5_pkg;
       return (rate == 0) ? 0 : ((rate == 1) ? 1 : 2);
     endfunction
 
-    function longint refresh_interval();
-      return longint'(ref_fgr ? ref_interval2_nck : ref_interval_nck) >> shift_for_rate();
+    function longint refresh_interval(int r);
+      return longint'(ref_rank_fgr[r] ? ref_interval2_nck : ref_interval_nck) >> shift_for_rate();
     endfunction
 
     function void clear_state();
@@ -410,7 +484,13 @@ package lh_ddr5_pkg;
         srx_at[r] = NEVER;
         ref_running[r] = 1'b0;
         ref_ends[r].delete();
+        ref_end_weight[r].delete();
+        ref_count[r] = 0;
+        ref_most_owed[r] = 0;
+        ref_most_ahead[r] = 0;
       end
+      apply_waiting = 1'b0;
+      apply_held.delete();
       for (int r = 0; r < MAX_RANKS; r++) for (int b = 0; b < BANKS; b++) sweep_count[r][b] = 0;
       victims.delete();
       memory.delete();
@@ -423,39 +503,336 @@ package lh_ddr5_pkg;
 
     function void refresh_start(int r, longint now);
       ref_running[r] = 1'b1;
-      ref_next_end[r] = now + refresh_interval();
+      ref_rank_fgr[r] = ref_fgr;
+      ref_rank_sb[r] = ref_sb_en;
+      ref_next_end[r] = now + refresh_interval(r);
       ref_ends[r].delete();
-      ref_due_exact[r] = 0;
-      ref_due_late[r] = 0;
-      ref_done[r] = 0;
+      ref_end_weight[r].delete();
+      ref_owed_exact[r] = 0;
+      ref_owed_late[r] = 0;
+      for (int b = 0; b < BANKS; b++) ref_bank_owed[r][b] = 0;
       ref_sb_next[r] = 0;
-      ref_sb_restart[r] = 1'b0;
+      ref_kept_lowered[r] = 1'b0;
+      ref_outside[r] = 1'b0;
+      ref_mixed_exact[r] = -1;
+      ref_mixed_late[r] = -1;
+    endfunction
+
+    function int refresh_debt_limit(int r);
+      if (ref_outside[r] && ref_lowest[r] + 1 > ref_postpone) return ref_lowest[r] + 1;
+      return ref_postpone;
+    endfunction
+
+    function int refresh_credit_limit(int r);
+      if (ref_outside[r] && ref_credit_start[r] > ref_pullin) return ref_credit_start[r];
+      return ref_pullin;
+    endfunction
+
+    function int refresh_bank_worst(int r);
+      int worst;
+      worst = ref_bank_owed[r][0];
+      for (int b = 1; b < BANKS; b++) if (ref_bank_owed[r][b] > worst) worst = ref_bank_owed[r][b];
+      return worst;
     endfunction
 
     // a refresh has completed for the interval accounting
     function void refresh_counted(int r);
-      ref_done[r]++;
-      if (refresh_check && ref_running[r] && ref_done[r] - ref_due_exact[r] > ref_pullin)
-        flag(V_REF_PULLIN, $sformatf("rank %0d: %0d refreshes after %0d intervals", r, ref_done[r],
-                                     ref_due_exact[r]));
+      ref_owed_exact[r]--;
+      ref_owed_late[r]--;
+      ref_count[r]++;
+      if (!ref_running[r]) return;
+      if (ref_outside[r] && ref_owed_late[r] < ref_lowest[r]) ref_lowest[r] = ref_owed_late[r];
+      if (-ref_owed_exact[r] > ref_most_ahead[r]) ref_most_ahead[r] = -ref_owed_exact[r];
+      if (refresh_check && -ref_owed_exact[r] > refresh_credit_limit(r))
+        flag(V_REF_PULLIN, $sformatf("rank %0d: %0d refreshes ahead, limit %0d (PULLIN %0d)", r,
+                                     -ref_owed_exact[r], refresh_credit_limit(r), ref_pullin));
     endfunction
 
     function void refresh_tick(longint now);
       for (int r = 0; r < ranks; r++) begin
         if (!ref_running[r]) continue;
         while (now >= ref_next_end[r]) begin
-          ref_due_exact[r]++;
+          int weight;
+          weight = 1;
+          if (ref_mixed_exact[r] >= 0) begin
+            ref_owed_exact[r] += ref_mixed_exact[r];
+            weight = ref_mixed_late[r];
+            ref_mixed_exact[r] = -1;
+            ref_mixed_late[r] = -1;
+          end else begin
+            ref_owed_exact[r]++;
+          end
           ref_ends[r].push_back(ref_next_end[r]);
-          ref_next_end[r] += refresh_interval();
+          ref_end_weight[r].push_back(weight);
+          ref_next_end[r] += refresh_interval(r);
         end
         while (ref_ends[r].size() > 0 && now >= ref_ends[r][0] + slack_cycles * 8) begin
-          void'(ref_ends[r].pop_front());
-          ref_due_late[r]++;
-          if (refresh_check && ref_due_late[r] - ref_done[r] > ref_postpone)
-            flag(V_REF_POSTPONE, $sformatf("rank %0d: %0d intervals ended, %0d refreshes", r,
-                                           ref_due_late[r], ref_done[r]));
+          int weight;
+          int limit;
+          longint ended;
+          ended = ref_ends[r].pop_front();
+          weight = ref_end_weight[r].pop_front();
+          ref_owed_late[r] += weight;
+          for (int b = 0; b < BANKS; b++) ref_bank_owed[r][b] += weight;
+          if (ref_owed_late[r] > ref_most_owed[r]) ref_most_owed[r] = ref_owed_late[r];
+          limit = refresh_debt_limit(r);
+          if (refresh_check && ref_owed_late[r] > limit)
+            flag(V_REF_POSTPONE, $sformatf("rank %0d: %0d refreshes owed at the interval end of nCK %0d, limit %0d (POSTPONE %0d)",
+                                           r, ref_owed_late[r], ended, limit, ref_postpone));
+          // a bank behind while its rank is not means that its REFSB were not counted right
+          else if (refresh_check && refresh_bank_worst(r) > limit)
+            flag(V_REF_BANK, $sformatf("rank %0d: a bank owes %0d refreshes, limit %0d (POSTPONE %0d)", r,
+                                       refresh_bank_worst(r), limit, ref_postpone));
+          if (ref_outside[r] && ref_owed_late[r] <= ref_postpone && refresh_bank_worst(r) <= ref_postpone &&
+              -ref_owed_exact[r] <= ref_pullin)
+            ref_outside[r] = 1'b0;
         end
       end
+    endfunction
+
+    // debt rounded up, credit rounded down
+    function int refresh_convert(int balance, bit from_fgr, bit to_fgr);
+      if (from_fgr == to_fgr) return balance;
+      if (to_fgr) return 2 * balance;
+      return (balance > 0) ? (balance + 1) / 2 : -((-balance) / 2);
+    endfunction
+
+    // A rank takes the configured mode, at the apply or at the end of the set it kept. Only lowered
+    // bounds or a change of FGR can leave it outside, and a later apply does not move the allowance
+    // of a rank that is still outside.
+    function void refresh_rank_mode(int r, bit lowered);
+      bit may_leave;
+      may_leave = lowered || ref_rank_fgr[r] != ref_fgr;
+      if (ref_rank_fgr[r] != ref_fgr) begin
+        int pending;
+        int after;
+        // the intervals not yet late may also have ended after the conversion
+        pending = ref_end_weight[r].size();
+        after = refresh_convert(ref_owed_exact[r] - pending, ref_rank_fgr[r], ref_fgr) + pending * (ref_fgr ? 2 : 1);
+        ref_owed_exact[r] = refresh_convert(ref_owed_exact[r], ref_rank_fgr[r], ref_fgr);
+        if (after > ref_owed_exact[r]) ref_owed_exact[r] = after;
+        ref_owed_late[r] = refresh_convert(ref_owed_late[r], ref_rank_fgr[r], ref_fgr);
+        for (int b = 0; b < BANKS; b++)
+          ref_bank_owed[r][b] = refresh_convert(ref_bank_owed[r][b], ref_rank_fgr[r], ref_fgr);
+        if (ref_outside[r]) ref_lowest[r] = refresh_convert(ref_lowest[r], ref_rank_fgr[r], ref_fgr);
+
+        // the interval in progress, and those not yet late, may count in either mode
+        ref_mixed_exact[r] = ref_fgr ? 2 : 1;
+        ref_mixed_late[r] = ref_fgr ? 1 : 0;
+        foreach (ref_end_weight[r][i]) ref_end_weight[r][i] = ref_mixed_late[r];
+      end
+      ref_rank_fgr[r] = ref_fgr;
+      ref_rank_sb[r] = ref_sb_en;
+      refresh_leave_bounds(r, may_leave);
+    endfunction
+
+    function void refresh_leave_bounds(int r, bit may_leave);
+      if (ref_outside[r] || !may_leave) return;
+      if (ref_owed_late[r] <= ref_postpone && refresh_bank_worst(r) <= ref_postpone && -ref_owed_exact[r] <= ref_pullin)
+        return;
+      ref_outside[r] = 1'b1;
+      ref_lowest[r] = ref_owed_late[r];
+      if (refresh_bank_worst(r) > ref_lowest[r]) ref_lowest[r] = refresh_bank_worst(r);
+      ref_credit_start[r] = -ref_owed_exact[r];
+    endfunction
+
+    // the switch of a timing apply at the pins, cycle q + 3
+    function void refresh_switch(refresh_mode_t mode);
+      bit lowered;
+      lowered = mode.postpone < ref_postpone || mode.pullin < ref_pullin;
+      ref_fgr = mode.fgr;
+      ref_sb_en = mode.sb_en;
+      ref_postpone = mode.postpone;
+      ref_pullin = mode.pullin;
+      ref_interval_nck = mode.interval_nck;
+      ref_interval2_nck = mode.interval2_nck;
+      for (int r = 0; r < ranks; r++) begin
+        if (!ref_running[r]) continue;
+        // A rank that leaves same-bank refresh with a set in progress keeps its mode for the set,
+        // and its balance can leave the new bounds already now.
+        if (ref_rank_fgr[r] && ref_rank_sb[r] && !(mode.fgr && mode.sb_en) && ref_sb_next[r] != 0) begin
+          ref_kept_lowered[r] = ref_kept_lowered[r] || lowered;
+          refresh_leave_bounds(r, lowered || !mode.fgr);
+          continue;
+        end
+        refresh_rank_mode(r, lowered || ref_kept_lowered[r]);
+        ref_kept_lowered[r] = 1'b0;
+      end
+    endfunction
+
+    // a rank that kept same-bank mode for its set takes the configured one once the set is over
+    function void refresh_set_ended(int r);
+      if (!ref_running[r] || (ref_rank_fgr[r] == ref_fgr && ref_rank_sb[r] == ref_sb_en)) return;
+      refresh_rank_mode(r, ref_kept_lowered[r]);
+      ref_kept_lowered[r] = 1'b0;
+    endfunction
+
+    // REFAB or REFSB for the interval accounting and the set order
+    function void refresh_account(int r, bit same_bank, int b);
+      bit same_bank_mode;
+      same_bank_mode = ref_rank_fgr[r] && ref_rank_sb[r];
+      if (refresh_trace && !trial)
+        $display("%s: cycle %0d rank %0d %s, balance %0d before, mode FGR %0d SB %0d", name, cycle, r,
+                 same_bank ? $sformatf("REFSB %0d", b) : "REFAB", ref_owed_exact[r], ref_rank_fgr[r], ref_rank_sb[r]);
+      if (!same_bank) begin
+        if (refresh_mode_check && same_bank_mode)
+          flag(V_REF_MODE, $sformatf("REFAB rank %0d in same-bank mode", r));
+        if (refresh_mode_check && ref_sb_next[r] != 0)
+          flag(V_REFSB_ORDER, $sformatf("REFAB rank %0d inside a REFSB set at index %0d", r, ref_sb_next[r]));
+        for (int ob = 0; ob < BANKS; ob++) ref_bank_owed[r][ob]--;
+        ref_sb_next[r] = 0;
+        refresh_counted(r);
+        refresh_set_ended(r);
+        return;
+      end
+      ref_bank_owed[r][b]--;
+      if (!same_bank_mode) begin
+        if (refresh_mode_check) flag(V_REF_MODE, $sformatf("REFSB rank %0d outside same-bank mode", r));
+        return;
+      end
+      if (b != ref_sb_next[r]) begin
+        if (refresh_mode_check)
+          flag(V_REFSB_ORDER, $sformatf("rank %0d bank %0d, expected %0d", r, b, ref_sb_next[r]));
+        ref_sb_next[r] = (b + 1) % BANKS;
+        return;
+      end
+      if (b == BANKS - 1) begin
+        ref_sb_next[r] = 0;
+        refresh_counted(r);
+        refresh_set_ended(r);
+      end else begin
+        ref_sb_next[r] = b + 1;
+      end
+    endfunction
+
+    function void refresh_command(int r, bit same_bank, int b);
+      refresh_command_t held;
+      if (!apply_waiting) begin
+        refresh_account(r, same_bank, b);
+        return;
+      end
+      held.cycle = cycle;
+      held.rank = r;
+      held.same_bank = same_bank;
+      held.bank = b;
+      apply_held.push_back(held);
+    endfunction
+
+    function void refresh_save();
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        saved_running[r] = ref_running[r];
+        saved_next_end[r] = ref_next_end[r];
+        saved_ends[r] = ref_ends[r];
+        saved_end_weight[r] = ref_end_weight[r];
+        saved_owed_exact[r] = ref_owed_exact[r];
+        saved_owed_late[r] = ref_owed_late[r];
+        for (int b = 0; b < BANKS; b++) saved_bank_owed[r][b] = ref_bank_owed[r][b];
+        saved_sb_next[r] = ref_sb_next[r];
+        saved_rank_fgr[r] = ref_rank_fgr[r];
+        saved_rank_sb[r] = ref_rank_sb[r];
+        saved_kept_lowered[r] = ref_kept_lowered[r];
+        saved_outside[r] = ref_outside[r];
+        saved_lowest[r] = ref_lowest[r];
+        saved_credit_start[r] = ref_credit_start[r];
+        saved_mixed_exact[r] = ref_mixed_exact[r];
+        saved_mixed_late[r] = ref_mixed_late[r];
+        saved_count[r] = ref_count[r];
+        saved_most_owed[r] = ref_most_owed[r];
+        saved_most_ahead[r] = ref_most_ahead[r];
+      end
+      saved_mode = refresh_mode_now();
+    endfunction
+
+    function void refresh_restore();
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        ref_running[r] = saved_running[r];
+        ref_next_end[r] = saved_next_end[r];
+        ref_ends[r] = saved_ends[r];
+        ref_end_weight[r] = saved_end_weight[r];
+        ref_owed_exact[r] = saved_owed_exact[r];
+        ref_owed_late[r] = saved_owed_late[r];
+        for (int b = 0; b < BANKS; b++) ref_bank_owed[r][b] = saved_bank_owed[r][b];
+        ref_sb_next[r] = saved_sb_next[r];
+        ref_rank_fgr[r] = saved_rank_fgr[r];
+        ref_rank_sb[r] = saved_rank_sb[r];
+        ref_kept_lowered[r] = saved_kept_lowered[r];
+        ref_outside[r] = saved_outside[r];
+        ref_lowest[r] = saved_lowest[r];
+        ref_credit_start[r] = saved_credit_start[r];
+        ref_mixed_exact[r] = saved_mixed_exact[r];
+        ref_mixed_late[r] = saved_mixed_late[r];
+        ref_count[r] = saved_count[r];
+        ref_most_owed[r] = saved_most_owed[r];
+        ref_most_ahead[r] = saved_most_ahead[r];
+      end
+      ref_fgr = saved_mode.fgr;
+      ref_sb_en = saved_mode.sb_en;
+      ref_postpone = saved_mode.postpone;
+      ref_pullin = saved_mode.pullin;
+      ref_interval_nck = saved_mode.interval_nck;
+      ref_interval2_nck = saved_mode.interval2_nck;
+    endfunction
+
+    function refresh_mode_t refresh_mode_now();
+      refresh_mode_t mode;
+      mode.fgr = ref_fgr;
+      mode.sb_en = ref_sb_en;
+      mode.postpone = ref_postpone;
+      mode.pullin = ref_pullin;
+      mode.interval_nck = ref_interval_nck;
+      mode.interval2_nck = ref_interval2_nck;
+      return mode;
+    endfunction
+
+    // the held commands and interval ends up to the end of cycle last, with the switch in cycle at
+    // (cycle follows the replay, so that a fault is reported at the cycle of its command)
+    function void refresh_replay(longint at, longint last);
+      bit switched;
+      longint resumed;
+      resumed = cycle;
+      switched = 1'b0;
+      foreach (apply_held[i]) begin
+        if (!switched && apply_held[i].cycle >= at) begin
+          cycle = at;
+          refresh_tick(at * 8 - 1);
+          refresh_switch(apply_mode);
+          switched = 1'b1;
+        end
+        cycle = apply_held[i].cycle;
+        refresh_tick(apply_held[i].cycle * 8 - 1);
+        refresh_account(apply_held[i].rank, apply_held[i].same_bank, apply_held[i].bank);
+      end
+      if (!switched) begin
+        cycle = at;
+        refresh_tick(at * 8 - 1);
+        refresh_switch(apply_mode);
+      end
+      cycle = last;
+      refresh_tick(last * 8);
+      cycle = resumed;
+    endfunction
+
+    // Takes the first switch cycle in the window that the evidence leaves under which the
+    // accounting finds nothing, and reports the earliest when every one of them finds a fault.
+    function void refresh_resolve(longint last);
+      longint chosen;
+      chosen = apply_earliest;
+      refresh_save();
+      trial = 1'b1;
+      for (longint at = apply_earliest; at <= apply_latest; at++) begin
+        trial_violations = 0;
+        refresh_restore();
+        refresh_replay(at, last);
+        if (trial_violations == 0) begin
+          chosen = at;
+          break;
+        end
+      end
+      trial = 1'b0;
+      refresh_restore();
+      refresh_replay(chosen, last);
+      apply_waiting = 1'b0;
+      apply_held.delete();
     endfunction
 
     // row slot commands
@@ -547,13 +924,7 @@ package lh_ddr5_pkg;
       need(V_TRFCSB, T_RFCSB, refsb_any_at[r], now, "REFSB to REFAB");
       refab_at[r] = now;
       for (int ob = 0; ob < BANKS; ob++) sweep_count[r][ob]++;
-      if (refresh_mode_check && ref_fgr && ref_sb_en)
-        flag(V_REF_MODE, $sformatf("REFAB rank %0d in same-bank mode", r));
-      if (refresh_mode_check && ref_sb_next[r] != 0 && !ref_sb_restart[r])
-        flag(V_REFSB_ORDER, $sformatf("REFAB rank %0d inside a REFSB set", r));
-      else refresh_counted(r);
-      ref_sb_next[r] = 0;
-      ref_sb_restart[r] = 1'b0;
+      refresh_command(r, 1'b0, 0);
     endfunction
 
     function void refresh_same_bank(int r, int b, longint now);
@@ -568,24 +939,7 @@ package lh_ddr5_pkg;
       refsb_any_at[r] = now;
       refsb_at[r][b] = now;
       sweep_count[r][b]++;
-      if (!refresh_mode_check) return;
-      if (!(ref_fgr && ref_sb_en)) begin
-        flag(V_REF_MODE, $sformatf("REFSB rank %0d outside same-bank mode", r));
-        return;
-      end
-      // a timing apply abandons the set in progress, so a set may start again at index 0
-      if (b == 0 && ref_sb_restart[r]) ref_sb_next[r] = 0;
-      if (b == 0) ref_sb_restart[r] = 1'b0;
-      if (b != ref_sb_next[r]) begin
-        flag(V_REFSB_ORDER, $sformatf("rank %0d bank %0d, expected %0d", r, b, ref_sb_next[r]));
-        return;
-      end
-      if (b == BANKS - 1) begin
-        ref_sb_next[r] = 0;
-        refresh_counted(r);
-      end else begin
-        ref_sb_next[r] = b + 1;
-      end
+      refresh_command(r, 1'b1, b);
     endfunction
 
     // precharge power-down and self-refresh entry need the rank ready for a REFAB
@@ -718,9 +1072,8 @@ package lh_ddr5_pkg;
         `LH_OP_SRE: begin
           power_entry(op, r, now);
           // an interval that ended more than the slack ago and has no refresh is owed
-          if (refresh_check && ref_running[r] && ref_due_late[r] > ref_done[r])
-            flag(V_REF_OWED, $sformatf("rank %0d: %0d intervals ended, %0d refreshes", r, ref_due_late[r],
-                                       ref_done[r]));
+          if (refresh_check && ref_running[r] && ref_owed_late[r] > 0)
+            flag(V_REF_OWED, $sformatf("rank %0d: %0d refreshes owed", r, ref_owed_late[r]));
           power_state[r] = POWER_SELF_REFRESH;
           ref_running[r] = 1'b0;
           sre_at[r] = now;
@@ -968,17 +1321,58 @@ package lh_ddr5_pkg;
       ref_pullin = pullin;
       ref_interval_nck = refi_nck;
       ref_interval2_nck = refi2_nck;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        ref_rank_fgr[r] = fgr;
+        ref_rank_sb[r] = sb_en;
+        ref_outside[r] = 1'b0;
+      end
     endfunction
 
     function void set_rate(int value);
       rate = value;
     endfunction
 
-    // Every timing apply abandons a same-bank set in progress. The model does not know the cycle
-    // of the apply, so after the APPLY access it accepts one fresh start of a set, or a REFAB, at
-    // the next refresh of each rank.
-    function void timing_applied();
-      for (int r = 0; r < MAX_RANKS; r++) ref_sb_restart[r] = 1'b1;
+    // A timing apply whose access cycle on the APB port is access, with the new refresh values.
+    // Before init done it takes effect at once, as nothing is counted yet.
+    function void timing_apply(longint access, bit fgr, bit sb_en, int postpone, int pullin, int refi_nck,
+                               int refi2_nck);
+      bit any_running;
+      apply_mode.fgr = fgr;
+      apply_mode.sb_en = sb_en;
+      apply_mode.postpone = postpone;
+      apply_mode.pullin = pullin;
+      apply_mode.interval_nck = refi_nck;
+      apply_mode.interval2_nck = refi2_nck;
+      any_running = 1'b0;
+      for (int r = 0; r < ranks; r++) if (ref_running[r]) any_running = 1'b1;
+      if (!any_running) begin
+        refresh_switch(apply_mode);
+        return;
+      end
+
+      // a second request while the first waits is the same apply
+      if (apply_waiting) return;
+      apply_waiting = 1'b1;
+      apply_access = access;
+      apply_earliest = access + 4;
+      apply_latest = NEVER_AFTER;
+      apply_held.delete();
+    endfunction
+
+    // TIMING_PENDING as a STATUS read saw it in its access cycle: set through cycle q + 1, clear
+    // from q + 2
+    function void timing_status(longint access, bit pending);
+      if (!apply_waiting || access <= apply_access) return;
+      if (pending) begin
+        if (access + 2 > apply_earliest) apply_earliest = access + 2;
+      end else if (access + 1 < apply_latest) begin
+        apply_latest = access + 1;
+      end
+    endfunction
+
+    // D(t) - R(t) of a rank against the exact interval ends
+    function int refresh_balance(int r);
+      return ref_owed_exact[r];
     endfunction
 
     function void set_refresh_check(bit on);
@@ -1031,7 +1425,19 @@ package lh_ddr5_pkg;
       return violation_counts[kind];
     endfunction
 
+    // an apply that no STATUS read placed is taken at every cycle up to now, and flagged
+    function void refresh_finish();
+      if (!apply_waiting) return;
+      flag(V_APPLY_UNSEEN, $sformatf("apply written in cycle %0d", apply_access));
+      apply_latest = cycle;
+      refresh_resolve(cycle);
+    endfunction
+
     function void report();
+      for (int r = 0; r < ranks; r++)
+        if (ref_count[r] != 0)
+          $display("%s: rank %0d: %0d refreshes counted, most owed %0d, most ahead %0d, balance %0d", name, r,
+                   ref_count[r], ref_most_owed[r], ref_most_ahead[r], ref_owed_exact[r]);
       if (oracle_on)
         $display("%s: oracle %0d ACTs, %0d victims at the bound %0d, highest count %0d at rank %0d bg %0d bank %0d row %0d",
                  name, oracle_acts, oracle_violations, oracle_bound, oracle_max, oracle_max_key >> 28,
@@ -1188,6 +1594,9 @@ package lh_ddr5_pkg;
       rate = 0;
       refresh_check = 1'b1;
       refresh_mode_check = 1'b1;
+      trial = 1'b0;
+      trial_violations = 0;
+      refresh_trace = 1'b0;
       unwritten_mode = UNWRITTEN_RANDOM;
       oracle_on = 1'b0;
       oracle_radius = 1;
@@ -1233,9 +1642,10 @@ package lh_ddr5_pkg;
       if (!reset_seen) return;
       if (!init_done && wdata_valid) flag(V_INIT, "write data before init done");
       if (init_done) write_data();
+      if (apply_waiting && apply_latest != NEVER_AFTER) refresh_resolve(cycle - 1);
       command(cmd0, 0);
       command(cmd1, 1);
-      if (init_done) refresh_tick(cycle * 8);
+      if (init_done && !apply_waiting) refresh_tick(cycle * 8);
       drive_read(cycle + 1);
       if (!init_done) begin
         init_count++;

@@ -10,6 +10,7 @@ module tb_lh_top;
   localparam int RESET_LATENCY = 1;
   localparam int T_REFI_RESET = 1248;
   localparam int T_REFI2_RESET = 624;
+  localparam int T_RFCSB_RESET = 42;
 `ifdef LH_REDUCED
   localparam bit REDUCED = 1'b1;
 `else
@@ -276,16 +277,98 @@ module tb_lh_top;
   assign phy_cmd1[1] = '0;
 `endif
 
-  // the device models learn of every timing apply from its APB access
+  // timing shadows as the APB port wrote them, so that the device models follow each timing apply
+  localparam int TIMING_FIRST = `LH_REG_T_RCD / 4;
+  localparam int TIMING_LAST = `LH_REG_LAT / 4;
+  int timing_shadow[TIMING_FIRST:TIMING_LAST];
+
+  function automatic int timing_reset_value(int word);
+    case (word * 4)
+      `LH_REG_T_RCD: return 5;
+      `LH_REG_T_RP: return 6;
+      `LH_REG_T_RAS: return 11;
+      `LH_REG_T_RC: return 16;
+      `LH_REG_T_RRD_S: return 1;
+      `LH_REG_T_RRD_L: return 2;
+      `LH_REG_T_CCD_S: return 1;
+      `LH_REG_T_CCD_L: return 2;
+      `LH_REG_T_FAW: return 4;
+      `LH_REG_T_WTR_S: return 7;
+      `LH_REG_T_WTR_L: return 10;
+      `LH_REG_T_RTW: return 2;
+      `LH_REG_T_RTP: return 3;
+      `LH_REG_T_WR: return 17;
+      `LH_REG_T_RANK: return 2;
+      `LH_REG_T_RFC1: return 95;
+      `LH_REG_T_RFCSB: return T_RFCSB_RESET;
+      `LH_REG_T_REFI: return T_REFI_RESET;
+      `LH_REG_T_REFI2: return T_REFI2_RESET;
+      `LH_REG_REF_CTRL: return 'h443;
+      default: return 'h80A;
+    endcase
+  endfunction
+
+  function automatic int timing_field_mask(int word);
+    case (word * 4)
+      `LH_REG_T_RFC1, `LH_REG_T_RFCSB: return 'h3ff;
+      `LH_REG_T_REFI, `LH_REG_T_REFI2: return 'hffff;
+      `LH_REG_REF_CTRL: return 'hff3;
+      `LH_REG_LAT: return 'h3f3f;
+      default: return 'hff;
+    endcase
+  endfunction
+
+  // the validity rule of the Apply section
+  function automatic bit timing_shadow_valid();
+    int ref_ctrl;
+    int limit;
+    int rl;
+    int wl;
+    for (int w = TIMING_FIRST; w < `LH_REG_REF_CTRL / 4; w++) if (timing_shadow[w] < 1) return 1'b0;
+    ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
+    rl = timing_shadow[`LH_REG_LAT/4] & 'h3f;
+    wl = (timing_shadow[`LH_REG_LAT/4] >> 8) & 'h3f;
+    if (wl < 4 || wl > 16 || rl < 2) return 1'b0;
+    if (timing_shadow[`LH_REG_T_REFI/4] < 64 || timing_shadow[`LH_REG_T_REFI2/4] < 64) return 1'b0;
+    limit = ref_ctrl[0] ? 8 : 4;
+    if (ref_ctrl[7:4] < 1 || ref_ctrl[7:4] > limit || ref_ctrl[11:8] < 1 || ref_ctrl[11:8] > limit) return 1'b0;
+    if (ref_ctrl[0] && ref_ctrl[1] && timing_shadow[`LH_REG_T_REFI2/4] < 4 * timing_shadow[`LH_REG_T_RFCSB/4])
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // An access is seen in the cycle of PREADY, one after its access cycle.
   always @(posedge clk) begin
-    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
-        s_apb_paddr == `LH_APB_ADDR_W'(`LH_REG_APPLY) && s_apb_pwdata[1]) begin
-      dram0.timing_applied();
+    if (!rst_n) begin
+      for (int w = TIMING_FIRST; w <= TIMING_LAST; w++) timing_shadow[w] = timing_reset_value(w);
+    end else if (s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr) begin
+      int word;
+      word = int'(s_apb_paddr) / 4;
+      if (s_apb_pwrite && word >= TIMING_FIRST && word <= TIMING_LAST)
+        timing_shadow[word] = s_apb_pwdata & timing_field_mask(word);
+      if (s_apb_pwrite && s_apb_paddr == `LH_APB_ADDR_W'(`LH_REG_APPLY) && s_apb_pwdata[1] && timing_shadow_valid())
+        models_timing_apply(cycle - 1);
+      if (!s_apb_pwrite && s_apb_paddr == `LH_APB_ADDR_W'(`LH_REG_STATUS)) begin
+        dram0.timing_status(cycle - 1, s_apb_prdata[3]);
 `ifndef LH_REDUCED
-      dram1.timing_applied();
+        dram1.timing_status(cycle - 1, s_apb_prdata[3]);
 `endif
+      end
     end
   end
+
+  function automatic void models_timing_apply(longint access);
+    int ref_ctrl;
+    int refi;
+    int refi2;
+    ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
+    refi = timing_shadow[`LH_REG_T_REFI/4] * 8;
+    refi2 = timing_shadow[`LH_REG_T_REFI2/4] * 8;
+    dram0.timing_apply(access, ref_ctrl[0], ref_ctrl[1], ref_ctrl[7:4], ref_ctrl[11:8], refi, refi2);
+`ifndef LH_REDUCED
+    dram1.timing_apply(access, ref_ctrl[0], ref_ctrl[1], ref_ctrl[7:4], ref_ctrl[11:8], refi, refi2);
+`endif
+  endfunction
 
   // configuration sequences in C queue their writes here
   import "DPI-C" context function void tb_lh_top_configure(input int fgr, input int sb_en, input int refi,
@@ -1000,6 +1083,10 @@ module tb_lh_top;
     endcase
 
     repeat (50) @(negedge clk);
+    dram0.refresh_finish();
+`ifndef LH_REDUCED
+    dram1.refresh_finish();
+`endif
     foreach (agents[p]) begin
       errors += agents[p].errors;
       if (!agents[p].idle()) begin

@@ -1,9 +1,6 @@
   // scheduler progress, latency applies, refresh across applies and temp_rate skew
   localparam int RefreshSlack = 16;
-  // an apply written in access cycle a to an idle block is in force at the PHY pins from cycle a + 4
-  localparam int ApplyPinDelay = 4;
   localparam int AgedRowCas = 16;
-  localparam longint Never = 64'h7fff_ffff_ffff_ffff;
 
   // column commands and write bursts at the PHY port
   int wl_active = 8;
@@ -58,19 +55,7 @@
     int bank;
   } refresh_event_t;
 
-  // refresh configuration in force from cycle start
-  typedef struct {
-    longint start;
-    bit fgr;
-    bit sb_en;
-    int postpone;
-    int pullin;
-    int interval;
-  } refresh_mode_t;
-
   refresh_event_t refresh_log[$];
-  refresh_mode_t refresh_modes[$];
-  longint init_done_at[2] = '{-1, -1};
   longint refresh_seen[2][2];
   longint refresh_last_at[2][2];
   longint refresh_gap[2][2];
@@ -80,11 +65,9 @@
   always @(posedge clk) begin
     if (!rst_n) begin
       refresh_log.delete();
-      init_done_at = '{-1, -1};
     end else begin
       for (int s = 0; s < SUBCH; s++) begin
         logic [3:0] op;
-        if (phy_init_done[s] && init_done_at[s] < 0) init_done_at[s] = cycle;
         op = phy_cmd0[s][3:0];
         if (op == `LH_OP_REFAB || op == `LH_OP_REFSB) begin
           refresh_event_t event_now;
@@ -105,210 +88,6 @@
       end
     end
   end
-
-  function automatic int refresh_convert(int balance, bit from_fgr, bit to_fgr);
-    if (from_fgr == to_fgr) return balance;
-    if (to_fgr) return 2 * balance;
-    // a debt rounded up, a credit rounded down
-    return (balance > 0) ? (balance + 1) / 2 : -((-balance) / 2);
-  endfunction
-
-  // D(t) - R(t) of one rank from the log up to cycle last_cycle, with the carry-over of timing applies.
-  // Interval ends are taken RefreshSlack cycles late for the postpone bound, because the block
-  // counts from its own registered init done. The interval in progress at an apply that changes
-  // FGR may count as one interval of either mode, so the balance is kept twice, with the larger
-  // count for the pull-in bound and the smaller for the postpone bound. Returns the errors found
-  // and the larger balance at last_cycle.
-  function automatic int check_refresh_rank(int sub, int rank, longint last_cycle, bit report, output int balance);
-    refresh_event_t events[$];
-    refresh_mode_t mode;
-    longint next_end;
-    int next_interval;
-    longint recent[$];
-    int debt;
-    int debt_low;
-    int carry_kind;
-    int set_next;
-    bit relaxed;
-    int lowest_debt;
-    int segment;
-    int index;
-    int found;
-    int worst_debt;
-    int worst_credit;
-
-    found = 0;
-    balance = 0;
-    if (init_done_at[sub] < 0 || refresh_modes.size() == 0) return 0;
-    foreach (refresh_log[i])
-      if (refresh_log[i].sub == sub && refresh_log[i].rank == rank) events.push_back(refresh_log[i]);
-    mode = refresh_modes[0];
-    segment = 0;
-    next_end = init_done_at[sub] + mode.interval;
-    next_interval = mode.interval;
-    debt = 0;
-    debt_low = 0;
-    carry_kind = 0;
-    set_next = 0;
-    relaxed = 1'b0;
-    lowest_debt = 0;
-    index = 0;
-    worst_debt = 0;
-    worst_credit = 0;
-
-    forever begin
-      longint late_at;
-      longint apply_at;
-      longint refresh_at;
-      longint t;
-      late_at = (recent.size() > 0) ? recent[0] + RefreshSlack : Never;
-      apply_at = (segment + 1 < refresh_modes.size()) ? refresh_modes[segment+1].start : Never;
-      refresh_at = (index < events.size()) ? events[index].at : Never;
-      t = next_end;
-      if (late_at < t) t = late_at;
-      if (apply_at < t) t = apply_at;
-      if (refresh_at < t) t = refresh_at;
-      if (t > last_cycle) break;
-
-      // interval end
-      if (t == next_end) begin
-        case (carry_kind)
-          1: begin
-            debt += 2;
-            debt_low += 1;
-          end
-          2: debt += 1;
-          default: begin
-            debt++;
-            debt_low++;
-          end
-        endcase
-        carry_kind = 0;
-        recent.push_back(next_end);
-        next_end += next_interval;
-        if (relaxed && debt <= mode.postpone && -debt_low <= mode.pullin) relaxed = 1'b0;
-        continue;
-      end
-
-      // postpone bound
-      if (t == late_at) begin
-        int late_debt;
-        int postpone_limit;
-        void'(recent.pop_front());
-        late_debt = debt_low - recent.size();
-        if (late_debt > worst_debt) worst_debt = late_debt;
-        postpone_limit = mode.postpone;
-        if (relaxed) postpone_limit = 1 + ((lowest_debt > mode.postpone) ? lowest_debt : mode.postpone);
-        if (late_debt > postpone_limit) begin
-          found++;
-          if (report)
-            $display("ERROR subchannel %0d rank %0d cycle %0d: %0d refreshes owed, limit %0d (POSTPONE %0d)", sub,
-                     rank, t, late_debt, postpone_limit, mode.postpone);
-        end
-        continue;
-      end
-
-      // timing apply
-      if (t == apply_at) begin
-        refresh_mode_t next_mode;
-        int carried;
-        next_mode = refresh_modes[segment+1];
-        carried = refresh_convert(debt, mode.fgr, next_mode.fgr);
-        debt_low = refresh_convert(debt_low, mode.fgr, next_mode.fgr);
-        carry_kind = (mode.fgr == next_mode.fgr) ? 0 : (next_mode.fgr ? 1 : 2);
-        if (report)
-          $display("apply at cycle %0d, subchannel %0d rank %0d: balance %0d carried as %0d%s", t, sub, rank, debt,
-                   carried, (set_next != 0) ? $sformatf(", set abandoned at index %0d", set_next) : "");
-        debt = carried;
-        mode = next_mode;
-        segment++;
-        next_interval = mode.interval;
-
-        // the bound stays relaxed until an interval end finds the balance inside it
-        if (set_next != 0 || debt > mode.postpone || -debt_low > mode.pullin) begin
-          relaxed = 1'b1;
-          lowest_debt = debt_low - int'(recent.size());
-        end
-        set_next = 0;
-        continue;
-      end
-
-      // refresh command
-      begin
-        refresh_event_t event_now;
-        bit counted;
-        event_now = events[index];
-        index++;
-        counted = 1'b0;
-        if (event_now.same_bank) begin
-          if (!(mode.fgr && mode.sb_en)) begin
-            found++;
-            if (report)
-              $display("ERROR subchannel %0d rank %0d cycle %0d: REFSB of index %0d outside same-bank mode", sub,
-                       rank, t, event_now.bank);
-          end else if (event_now.bank != set_next) begin
-            found++;
-            if (report)
-              $display("ERROR subchannel %0d rank %0d cycle %0d: REFSB of index %0d, expected index %0d", sub, rank,
-                       t, event_now.bank, set_next);
-            set_next = (event_now.bank + 1) % 4;
-          end else begin
-            set_next++;
-            if (set_next == 4) begin
-              set_next = 0;
-              counted = 1'b1;
-            end
-          end
-        end else begin
-          if (mode.fgr && mode.sb_en) begin
-            found++;
-            if (report)
-              $display("ERROR subchannel %0d rank %0d cycle %0d: REFAB in same-bank mode", sub, rank, t);
-          end
-          counted = 1'b1;
-        end
-        // a credit beyond PULLIN left by an apply is legal, a refresh pulled in beyond it is not
-        if (counted) begin
-          debt--;
-          debt_low--;
-          if (-debt > worst_credit) worst_credit = -debt;
-          if (-debt > mode.pullin) begin
-            found++;
-            if (report)
-              $display("ERROR subchannel %0d rank %0d cycle %0d: refresh pulled in to %0d ahead (PULLIN %0d)", sub,
-                       rank, t, -debt, mode.pullin);
-          end
-          if (debt_low - int'(recent.size()) < lowest_debt) lowest_debt = debt_low - int'(recent.size());
-        end
-      end
-    end
-    balance = debt;
-    if (report)
-      $display("subchannel %0d rank %0d: %0d refresh commands, most owed %0d, most ahead %0d, balance %0d", sub,
-               rank, events.size(), worst_debt, worst_credit, debt);
-    return found;
-  endfunction
-
-  function automatic int check_refresh(longint last_cycle);
-    int found;
-    int balance;
-    found = 0;
-    for (int s = 0; s < SUBCH; s++)
-      for (int r = 0; r < `LH_RANKS; r++) found += check_refresh_rank(s, r, last_cycle, 1'b1, balance);
-    return found;
-  endfunction
-
-  function automatic refresh_mode_t refresh_mode(longint start, bit fgr, bit sb_en, int postpone, int pullin,
-                                                 int interval);
-    refresh_mode_t mode;
-    mode.start = start;
-    mode.fgr = fgr;
-    mode.sb_en = sb_en;
-    mode.postpone = postpone;
-    mode.pullin = pullin;
-    mode.interval = interval;
-    return mode;
-  endfunction
 
   function automatic int ref_ctrl(bit fgr, bit sb_en, int postpone, int pullin);
     return int'(fgr) | (int'(sb_en) << 1) | (postpone << 4) | (pullin << 8);
@@ -445,7 +224,6 @@
       wl_active = 8;
       models_latency(10, 8);
       models_refresh_checks(1'b1);
-      refresh_modes.delete();
       bring_up(fgr, sb_en, refi, refi2);
       latency_check_on = 1'b1;
     endtask
@@ -656,8 +434,6 @@
       longint pending_at;
       latency_check_on = 1'b1;
       if (!$value$plusargs("ref_sweep=%s", sweep)) sweep = "both";
-      models_refresh_checks(1'b0);
-      refresh_modes.push_back(refresh_mode(-1, 1, 1, 4, 4, T_REFI2_RESET));
 
       // spacing of REFSB within a set
       wait_refresh(0, 0, 1'b1, 0, 4000, seen);
@@ -680,7 +456,6 @@
           access = refresh_last_at[0][0] + set_gap - 2 + offset;
         end
         apb_write_at(`LH_REG_APPLY, APPLY_TIMING, access);
-        refresh_modes.push_back(refresh_mode(access + ApplyPinDelay, 0, 0, 4, 4, T_REFI_RESET));
         wait_apply(200, done, cleared_at, pending_at);
         $display("%s: apply into normal mode at cycle %0d, REFSB %0d at %0d", test_name("ref_apply_mode"), access,
                  refresh_last_bank[0][0], refresh_last_at[0][0]);
@@ -692,7 +467,6 @@
         if (sweep == "into_normal") access = refresh_last_at[0][0] + 100;
         else access = refresh_last_at[0][0] + gap - 2 + offset;
         apb_write_at(`LH_REG_APPLY, APPLY_TIMING, access);
-        refresh_modes.push_back(refresh_mode(access + ApplyPinDelay, 1, 1, 4, 4, T_REFI2_RESET));
         wait_apply(200, done, cleared_at, pending_at);
         $display("%s: apply into same-bank mode at cycle %0d, REFAB %0d cycles apart", test_name("ref_apply_mode"),
                  access, gap);
@@ -706,7 +480,6 @@
         wait_refresh(0, 0, 1'b1, 1, 4000, seen);
         access = refresh_last_at[0][0] + 4 + offset * (set_gap / 3);
         apb_write_at(`LH_REG_APPLY, APPLY_TIMING, access);
-        refresh_modes.push_back(refresh_mode(access + ApplyPinDelay, 1, 1, 4, 4, T_REFI2_RESET));
         wait_apply(200, done, cleared_at, pending_at);
         wait_refresh(0, 0, 1'b1, -1, 4000, seen);
         $display("%s: apply keeping same-bank mode at cycle %0d, next REFSB of index %0d at %0d",
@@ -714,7 +487,6 @@
         wait_refresh(0, 0, 1'b1, 3, 4000, seen);
       end
       repeat (2000) @(negedge clk);
-      errors += check_refresh(cycle);
     endtask
 
     // random traffic until a rank owes some refreshes or the limit passes
@@ -731,7 +503,7 @@
       join_none
       forever begin
         repeat (50) @(negedge clk);
-        void'(check_refresh_rank(0, 0, cycle, 1'b0, balance));
+        balance = dram0.refresh_balance(0);
         if (balance >= owed || cycle - start > limit) break;
       end
       background_on = 1'b0;
@@ -743,27 +515,26 @@
     endtask
 
     // The traffic has stopped, so the apply is written to a quiescent block and its cycle q is a + 1.
-    task automatic apply_under_traffic(bit fgr, bit sb_en, int postpone, int pullin, int interval);
+    task automatic apply_under_traffic(bit fgr, bit sb_en, int postpone, int pullin);
       longint access;
       longint cleared_at;
       longint pending_at;
       bit done;
       int owed_requested;
       int owed_taken;
-      void'(check_refresh_rank(0, 0, cycle, 1'b0, owed_requested));
+      owed_requested = dram0.refresh_balance(0);
       apb_set(`LH_REG_REF_CTRL, ref_ctrl(fgr, sb_en, postpone, pullin));
       wait_idle(20000);
       wait_quiescent(20000);
       access = cycle + 2;
+      owed_taken = dram0.refresh_balance(0);
       apb_write_at(`LH_REG_APPLY, APPLY_TIMING, access);
-      refresh_modes.push_back(refresh_mode(access + ApplyPinDelay, fgr, sb_en, postpone, pullin, interval));
       wait_apply(20000, done, cleared_at, pending_at);
       if (pending_at >= access + 3) begin
         errors++;
         $display("ERROR TIMING_PENDING still set in cycle %0d after an apply to a quiescent block in cycle %0d",
                  pending_at, access);
       end
-      void'(check_refresh_rank(0, 0, access + ApplyPinDelay - 1, 1'b0, owed_taken));
       $display("%s: apply to FGR %0d SB_EN %0d POSTPONE %0d PULLIN %0d with %0d owed when traffic stopped, written in cycle %0d with %0d owed",
                test_name("ref_apply_balance"), fgr, sb_en, postpone, pullin, owed_requested, access, owed_taken);
     endtask
@@ -772,21 +543,18 @@
     task automatic run_ref_apply_balance();
       bit done;
       latency_check_on = 1'b1;
-      models_refresh_checks(1'b0);
-      refresh_modes.push_back(refresh_mode(-1, 1, 1, 4, 4, T_REFI2_RESET));
       // intervals barely longer than a set of four REFSB, so that traffic leaves refreshes owed
       apb_set(`LH_REG_T_REFI2, 200);
-      apply_under_traffic(1, 1, 8, 2, 200);
+      apply_under_traffic(1, 1, 8, 2);
       for (int round = 0; round < 3; round++) begin
         traffic_until_owed(6, 30000);
-        apply_under_traffic(0, 0, 2, 3, T_REFI_RESET);
+        apply_under_traffic(0, 0, 2, 3);
         traffic_until_owed(2, 6000);
-        apply_under_traffic(1, 1, 8, 2, 200);
+        apply_under_traffic(1, 1, 8, 2);
       end
       traffic_until_owed(100, 6000);
       wait_idle(20000);
       repeat (3000) @(negedge clk);
-      errors += check_refresh(cycle);
     endtask
 
     // one run of temp_rate from 1 to 2 with one bit a cycle ahead of the other, near the end of an
