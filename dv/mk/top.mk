@@ -38,6 +38,11 @@ $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_a
 
 TOP_APPLY_MODES := livelock_idle livelock_timing wl_apply ref_apply_mode temp_rate_skew
 
+# same-bank sets across timing applies: T_REFI2 at four times T_RFCSB, applies one set apart, and
+# applies out of same-bank refresh, all behind a REFSB
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_refset.sv
+TOP_APPLY_MODES += ref_set_short ref_set_reset ref_set_leave
+
 $(foreach m,$(TOP_APPLY_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
 # the balance carried across applies under traffic, reduced build only

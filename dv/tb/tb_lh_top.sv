@@ -857,6 +857,7 @@ module tb_lh_top;
 `endif
 `include "tb_lh_top_benign.sv"
 `include "tb_lh_top_apply.sv"
+`include "tb_lh_top_refset.sv"
 
   // random traffic, also the lead-in of the reset and idle modes
   task automatic run_random(int bursts);
@@ -945,6 +946,7 @@ module tb_lh_top;
     pm_modes pm;
     benign_modes benign;
     apply_modes apply;
+    refset_modes refset;
 `ifndef LH_GATE
     rh_modes rh;
     rh_fault_modes rh_fault;
@@ -982,6 +984,7 @@ module tb_lh_top;
     pm = new();
     benign = new();
     apply = new();
+    refset = new();
 `ifndef LH_GATE
     rh = new();
     rh_fault = new();
@@ -1073,6 +1076,9 @@ module tb_lh_top;
       "ref_apply_mode": apply.run_ref_apply_mode();
       "ref_apply_balance": apply.run_ref_apply_balance();
       "temp_rate_skew": apply.run_temp_rate_skew();
+      "ref_set_short": refset.run_ref_set_short();
+      "ref_set_reset": refset.run_ref_set_reset();
+      "ref_set_leave": refset.run_ref_set_leave();
 `ifndef LH_GATE
       "pm_idle": idle.run_pm_idle();
 `endif
