@@ -197,9 +197,12 @@ m034   bounded sby miter, depth 3, every register equal in   equivalent, full (6
        step 2                                                reduced build (7 s)
 m041   sby miter, no PRE in the cycle after a reset cycle    equivalent, reduced build
                                                              (1,352 s)
+m053   bounded sby miter, depth 3, ``run`` low in the first  equivalent, full build (under
+       cycle after a reset cycle, every register equal in    a second)
+       step 2
 =====  ====================================================  ==============================
 
-The m026, m034 and m041 proofs were run on the RTL of this table. m016 and
+The m026, m034, m041 and m053 proofs were run on the RTL of this table. m016 and
 m030 were not proved again.
 
 CI
@@ -238,10 +241,10 @@ lines sit in ``rtl/lh_ecc*.v`` and stay in ``lh_ecc``.
 Results
 -------
 
-The table holds 46 rows, m001 to m051, of which m002, m004, m006, m025 and
-m032 have left it, 23 in control and 23 in data logic. Two rows are waived and
-three are retired, so 41 rows are live, and every live row is killed. Every
-unit is listed in ``units.txt``, so all 41 live rows run in CI. m050 (lh_bank)
+The table holds 47 rows, m001 to m054, of which m002, m004, m006, m018, m019,
+m025 and m032 have left it, 24 in control and 23 in data logic. Two rows are
+waived and four are retired, so 41 rows are live, and every live row is
+killed. Every unit is listed in ``units.txt``, so all 41 live rows run in CI. m050 (lh_bank)
 and m051 (lh_rh) were drawn last, one on each unit of a waived row, so that
 the waivers of m016 and m030 leave those units their earlier live count.
 
@@ -254,7 +257,7 @@ lh_csr_pm   2     2     2                                 yes
 lh_csr_ras  2     2     2                                 yes
 lh_ecc      4     4     4                                 yes
 lh_axi      5     5     5                                 yes
-lh_ref      2     2     2                                 yes
+lh_ref      3     2     2               m053              yes
 lh_phy      2     2     2                                 yes
 lh_bank     5     4     4       m016                      yes
 lh_rh       6     5     5       m030                      yes
@@ -262,11 +265,11 @@ lh_pm       2     2     2                                 yes
 lh_scrub    2     2     2                                 yes
 lh_sched    6     4     4               m026, m041        yes
 lh_mit      4     3     3               m034              yes
-total       46    41    41      2       3
+total       47    41    41      2       4
 ==========  ====  ====  ======  ======  ================  ===
 
-Five rows are equivalent mutants. The requirements allow two of them to be
-waived, and m016 and m030 hold those waivers. m026, m041 and m034 are retired
+Six rows are equivalent mutants. The requirements allow two of them to be
+waived, and m016 and m030 hold those waivers. m026, m041, m034 and m053 are retired
 with a replacement drawn on the same unit, which the requirements do not
 provide for, so they are listed here as misses of the draw rather than
 counted as waivers.
@@ -298,10 +301,6 @@ m015   lh_bank     data     KILLED      ``subch_act_rate``, cycle watchdog
 m016   lh_bank     control  waived      equivalent (eqy)
 m017   lh_bank     control  KILLED      ``subch_act_rate``, activate rate below
                                         the ideal
-m018   lh_ref      control  KILLED      ``subch_ref_ab``, ``a_sb_bank_idle`` of
-                                        ``lh_ref_chk``
-m019   lh_ref      data     KILLED      ``subch_ref_idle``, ``a_due_pull_ok`` of
-                                        ``lh_ref_chk``
 m020   lh_phy      control  KILLED      ``subch_phy_err``, ``a_init_done`` of
                                         ``lh_phy_chk``
 m021   lh_phy      data     KILLED      ``subch_phy_err``, ``a_event_cause`` of
@@ -360,6 +359,12 @@ m050   lh_bank     control  KILLED      ``subch_closes``, ``a_allowed_kept`` of
                                         ``lh_mit_env_chk``
 m051   lh_rh       data     KILLED      ``lh_rh_random``, trigger fields not at
                                         their reset values in reset
+m052   lh_ref      control  KILLED      ``subch_ref_ab``, ``a_pull_balance`` of
+                                        ``lh_ref_chk``
+m053   lh_ref      data     retired     equivalent under an assumption (bounded
+                                        sby miter), replaced by m054
+m054   lh_ref      control  KILLED      ``subch_ref_ab``, ``a_window_length`` of
+                                        ``lh_ref_chk``
 =====  ==========  =======  ==========  ==================================================
 
 m016 turns ``RANKS > 1`` into ``RANKS >= 1`` in the local parameter
@@ -405,16 +410,13 @@ tracker tests compared outputs only outside reset and passed. They now also
 check that the trigger and event outputs hold their reset values during reset,
 which kills it.
 
-m019 makes a refresh due whenever the subchannel runs. ``subch_ref_sb`` keeps
-every bank busy until the end of the run, so the refresh pull-in never goes
-past its bound there. ``subch_ref_idle`` runs twelve intervals without traffic
-with a pull-in bound of three, and the refresh counts of every refresh test are
-now checked against the pull-in bound as well as the postponement bound.
-
-m018 sets the same-bank refresh index to 3 outside same-bank mode. The command
-word ignores the index there, so the PHY ports do not change, but the bound
-checker of ``lh_ref`` requires the index to be 0 outside same-bank mode, and
-``subch_ref_ab`` runs in that mode.
+m018 and m019 left the table when the same-bank set logic of ``lh_ref`` was
+rewritten, and m052 to m054 were drawn on ``lh_ref`` in their place. m054
+starts a tracker window count at all ones, so a window ends at the first
+refresh after init done and after every window end. No refresh test checked
+the window length, and it survived. ``a_window_length`` of ``lh_ref_chk`` now
+requires every window to hold at least ``RH_WINDOW`` counted refreshes, which
+kills it in ``subch_ref_ab``.
 
 ``lh_pm`` and ``lh_csr_pm`` had no rows before m037 to m040. Their tests are
 the modes of ``tb_lh_pm`` that share one build. m040 makes an event counter
@@ -431,6 +433,14 @@ its issue register to a NOP, so no PRE can meet the mutated value. The miter
 in ``dv/mutants/equiv/m041.sv`` assumes exactly that and proves the outputs
 equal in the reduced build. m041 had been drawn to replace m026, so it is
 retired as well and m049 replaces it.
+
+m053 resets the interval timer of ``lh_ref`` to all ones. The timer is read
+only while the rank runs, and ``run`` is the init done that ``lh_phy``
+registers under the same reset, so it is low in the first cycle after every
+reset, in which the timer is cleared. The bounded miter in
+``dv/mutants/equiv/m053.sv`` assumes that and compares all 128 register bits
+of the two copies in step 2, the count that Yosys ``stat`` gives for the
+module. Without the assumption the same miter fails. m054 replaces it.
 
 m034 resets ``mit_stage2_reg`` of ``lh_mit`` to ones. Outside reset the
 register is loaded from ``mit_stage1_reg`` in every cycle, so the mutant

@@ -16,6 +16,7 @@ module lh_ref_chk (
     input logic [2*`LH_RANKS-1:0] ref_sb_bank,
     input logic [  `LH_RANKS-1:0] ref_issue,
     input logic [  `LH_RANKS-1:0] window_tick,
+    input logic [           15:0] cfg_rh_window,
     input logic [  `LH_RANKS-1:0] interval_end,
     input logic [  `LH_RANKS-1:0] ref_stop
 );
@@ -201,6 +202,19 @@ module lh_ref_chk (
     assert property (@(posedge clk) disable iff (!rst_n || !reset_done) window_tick[r] |-> $past(
         ref_issue[r]
     ));
+
+    // counted refreshes of the window that the tick ends, at least cfg_rh_window in either mode
+    int window_refreshes;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !rank_run) window_refreshes <= 0;
+      else if (window_tick[r]) window_refreshes <= done ? 1 : 0;
+      else if (done) window_refreshes <= window_refreshes + 1;
+    end
+
+    a_window_length :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+                     window_tick[r] |-> window_refreshes >= int'($past(cfg_rh_window)));
   end
 
 endmodule

@@ -1,0 +1,6 @@
+[options]
+mode bmc
+depth 3
+
+[engines]
+smtbmc bitwuzla
