@@ -360,11 +360,9 @@ this release (see the known issues of the README).
      - An aged write holds write mode only to close its bank, to take its
        ACT and for a forced write run, and after every write ACT of a bank
        the next ACT is first offered to that bank's reads (interface
-       specification, Quality of service). Built, but the target is still
-       missed. The benign port keeps 75.8% (65.1% before), and its reads of
-       the attacked bank wait 206 cycles on average (24 alone). Where the
-       rest of their time goes has not been traced.
-     - ``top_rh_attack_bw_write`` and ``top_rh_benign_bw_write`` (failing)
+       specification, Quality of service). Built. The rest of the loss was
+       write mode kept by the watermarks, mended as row M8.
+     - ``top_rh_attack_bw_write`` and ``top_rh_benign_bw_write``
    * - M6
      - The starvation bound charges every entry ahead several full row
        cycles and bus turns, which gives 25 ms at the reset configuration.

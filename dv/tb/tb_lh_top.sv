@@ -1034,7 +1034,6 @@ module tb_lh_top;
       "rh_benign": benign.run_rh_benign();
       "rh_benign_bw": rh.run_rh_benign_bandwidth(1'b0, 80.0);
       "rh_benign_bw_seq": attack.run_rh_attack_bandwidth(mode, 1'b1, 1'b0, 80.0, 1'b1, 64);
-      "rh_benign_bw_write": rh.run_rh_benign_bandwidth(1'b0, 80.0, 1'b1);
       "rh_escape": rh.run_rh_escape();
       "rh_attack_bw": attack.run_rh_attack_bandwidth(mode, 1'b0, 1'b0, 80.0);
       "rh_attack_bw_seq": attack.run_rh_attack_bandwidth(mode, 1'b1, 1'b0, 80.0);

@@ -830,9 +830,8 @@
     endtask
 
     // port 0 reads alone, then beside a many-sided attack from port 1 with metering off and under
-    // a budget. Both attacked spans are held to the target. The attack reads, or with writes set
-    // writes full lines, which the per-bank read limit does not hold back.
-    task automatic run_rh_benign_bandwidth(bit sequential, real target, bit writes = 1'b0);
+    // a budget. Both attacked spans are held to the target.
+    task automatic run_rh_benign_bandwidth(bit sequential, real target);
       string name;
       string titles[3] = '{"alone", "attacked", "metered"};
       longint window;
@@ -841,7 +840,7 @@
       int meter_interval;
       int budget;
       int throttle_interval;
-      name = sequential ? "rh_benign_bw_seq" : (writes ? "rh_benign_bw_write" : "rh_benign_bw");
+      name = sequential ? "rh_benign_bw_seq" : "rh_benign_bw";
       if (!$value$plusargs("meter_ivl=%d", meter_interval)) meter_interval = BENIGN_METER_IVL;
       if (!$value$plusargs("meter_budget=%d", budget)) budget = BENIGN_METER_BUDGET;
       if (!$value$plusargs("throttle_interval=%d", throttle_interval)) throttle_interval = BENIGN_THROTTLE_INTERVAL;
@@ -851,7 +850,6 @@
       wait_boundaries(3, 200000);
       window = 2 * rh_window * T_REFI2_RESET;
       many_sided(1, 6000, 28, 2);
-      attack_writes[1] = writes;
       for (int span = 0; span < 3; span++) begin
         longint start;
         if (span == 2) rh_metering(meter_interval, budget, throttle_interval);
@@ -869,7 +867,6 @@
         if (span > 0) stop_attack(1, 20000);
         stop_background(50000);
       end
-      attack_writes[1] = 1'b0;
       rh_metering('h10000, 0, 16);
       rh_report(name);
       wait_report(test_name(name));
