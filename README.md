@@ -67,7 +67,8 @@ reset, which `lh_top` registers once for each unit instance.
 - All-bank and same-bank refresh, normal and fine-granularity modes,
   postponement and pull-in to programmed bounds, temperature rate input. A
   timing apply carries each rank's refresh balance over, converted when the
-  mode changes, and abandons a same-bank set in progress.
+  mode changes, and a same-bank set in progress is completed in index order
+  across it.
 - RS(10,8) chipkill ECC over GF(2^8), eight codewords per burst, correcting one
   symbol per codeword, with a cross-codeword device check. A device marked
   failed, by software or automatically after a programmed number of corrected
@@ -322,10 +323,10 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | R beats, W beats and line requests per cycle of one port unit (`lh_axi` on its own), together | 1 each | 0.995 R beats, 1.000 W beats, 1.000 read and 1.000 write lines | `make test-lh_axi_throughput` |
 | R beats and W beats per cycle of one port at the top level, kept busy with 1 KiB reads and then 1 KiB writes, 9,984 cycles each | none | full build: 1.000 R and 1.000 W beats; reduced build (one subchannel): 0.821 R and, at the reset `PORT_CAP.WR` of 16, 0.839 W beats | `make test-top_one_port_rate`, `make test-top_reduced_one_port_rate` |
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank (T 32, L 16, REFS 8, RADIUS 1, 28 rows, 16 reads queued at the attacker) | 80% of its unattacked bandwidth | 96.0% with metering off, 97.4% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
-| the same at T 256, L 4, PROB 16,384, REFS 4, with 24 reads outstanding at each port, seeds 1 and 3 | 80% | 93.8% and 94.8% | `make test-top_rh_attack_bw` |
+| the same at T 256, L 4, PROB 16,384, REFS 4, with 24 reads outstanding at each port, seeds 1 to 8 | 80% | 93.4% to 96.0%, lowest on seed 6 | `make test-top_rh_attack_bw` (seed 6), other seeds with `ATTACK_SEED_rh_attack_bw=N` |
 | 16-line sequential bursts on the benign port beside the attack at T 256, L 4, PROB 16,384, REFS 4, 24 reads outstanding at the attacker | 80% | 91.8% with metering off, 85.0% under METER_IVL 4,096 and METER_BUDGET 16 (the sub-bank reaches HEAVY 5 and 4 times) | `make test-top_rh_benign_bw_seq` |
-| the random-read port beside an attacker that writes full lines to the 28 rows (T 32, L 16) | 80% | 93.6% with metering off, 93.7% under the same budget, but the attack never takes its sub-bank to HEAVY, so the test fails (see the known issues) | `make test-top_rh_benign_bw_write` |
-| the random-read port beside the write attack at T 256, L 4, PROB 16,384, REFS 4, 24 writes outstanding at the attacker, seeds 1 to 4 | 80% | 80.8%, 75.5%, 76.6% and 76.1% (not met) | `make test-top_rh_attack_bw_write` (seed 2) |
+| the random-read port beside an attacker that writes full lines to the 28 rows at T 256, L 4, PROB 16,384, REFS 4 | 80% | 96.4% with metering off, 93.4% under METER_IVL 4,096 and METER_BUDGET 16 (the sub-bank reaches HEAVY 4 and 5 times) | `make test-top_rh_benign_bw_write` |
+| the random-read port beside the write attack at T 256, L 4, PROB 16,384, REFS 4, 24 writes outstanding at the attacker, seeds 1 to 8 | 80% | 89.5% to 93.4%, lowest on seed 7; at L 8 (no mitigation) 95.1% to 96.8%; at L 4 under METER_IVL 4,096 and METER_BUDGET 16 91.0% to 94.0% | `make test-top_rh_attack_bw_write` (seed 7), other seeds with `ATTACK_SEED_rh_attack_bw_write=N` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 160,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 112, 13 and 512, of one sub-bank 20,445, 30,578 and 33,164; highest S 763, 1,223 and 1,326 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -409,7 +410,7 @@ machine (3.8 GB).
 | cells and area, full build | none set | 1,424,458 cells, 204,519.3 um2 with 270 tiles | `make synth` |
 | worst setup slack, reduced build | 0 or more | +221.0 ps, no failing endpoint, before the starvation changes (not timed since) | `make synth LH_BUILD=reduced` |
 | cells and area, reduced build | none set | 561,419 cells, 87,700.5 um2 (560,474 cells and 87,568.0 um2 before the starvation changes) | `make synth LH_BUILD=reduced` |
-| lh_sched, one copy | 0 or more | -21.0 ps, 9 failing endpoints from the `ref_urgent` input through the read queue's ACT pick to the row field of `cmd0`; 321,295 cells, 37,381.5 um2 with 13 tiles (not met) | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | 0 or more | +26.0 ps, no failing endpoint; 380,678 cells, 43,198.0 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | 0 or more | +217.4 ps; 128,438 cells, 14,863.9 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_bank, one copy | 0 or more | +502.7 ps; 35,429 cells, 4,242.0 um2 | `make synth-unit UNIT=lh_bank` |
 | lh_csr | 0 or more | +764.2 ps; 19,368 cells, 2,632.2 um2 | `make synth-unit UNIT=lh_csr` |
@@ -417,15 +418,16 @@ machine (3.8 GB).
 | lh_ecc, one copy | 0 or more | +1,394.0 ps; 36,590 cells | `make synth-unit UNIT=lh_ecc` |
 | lh_rh, one copy | 0 or more | +1,019.5 ps; 33,652 cells | `make synth-unit UNIT=lh_rh` |
 | lh_phy, one copy | 0 or more | +1,347.7 ps; 11,849 cells | `make synth-unit UNIT=lh_phy` |
-| lh_ref, one copy | 0 or more | +912.5 ps; 1,041 cells | `make synth-unit UNIT=lh_ref` |
+| lh_ref, one copy | 0 or more | +987.2 ps; 1,606 cells, 193.8 um2 | `make synth-unit UNIT=lh_ref` |
 | lh_map, one copy | 0 or more | +1,709.0 ps; 679 cells | `make synth-unit UNIT=lh_map` |
 
 The full-build, reduced-build, lh_mit and lh_bank rows were measured again on
 the RTL just before the scheduler's starvation changes, which touch lh_sched
 only, and gave the same figures (the full build in 1 h 23 min and 4.4 GB
 beside other jobs). The full and reduced builds have not been synthesized
-with those changes. The lh_ecc, lh_rh, lh_phy, lh_ref, lh_map and lh_axi rows
-are of earlier RTL and were not run again on this release.
+with those changes. The lh_sched and lh_ref rows were measured on the RTL of
+this release. The lh_ecc, lh_rh, lh_phy, lh_map and lh_axi rows are of earlier
+RTL and were not run again on this release.
 
 ### Layout and gate level
 
@@ -438,28 +440,21 @@ ps.
 | unit | cells | area (um2) | routed nets | unrouted | DRC | setup WC | hold WC | setup BC | hold BC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | lh_map | 880 | 114.2 | 1,031 | 0 | 0 | +1,710.1 | +72.8 | +1,940.7 | +34.7 | `make pnr UNIT=lh_map` |
-| lh_ref | 1,599 | 197.0 | 1,652 | 0 | 0 | +831.6 | +67.4 | +1,032.5 | +33.6 | `make pnr UNIT=lh_ref` |
-| lh_phy | not routed, see below | | | | | | | | | `make pnr UNIT=lh_phy` |
+| lh_ref | 1,665 | 202.3 | 1,718 | 0 | 0 | +893.9 | +75.7 | +1,058.4 | +33.7 | `make pnr UNIT=lh_ref` |
+| lh_phy | 24,325 and 14 tiles | 4,263.8 | 26,809 | 0 | 0 | +1,046.4 | +23.0 | +1,260.3 | +12.8 | `make pnr UNIT=lh_phy` |
 
-lh_ref was laid out on the RTL of this release, and lh_map on earlier RTL
-with the same `lh_map.v` and the same port budgets and hold settings of
-`syn/config.mk`. lh_phy has not finished. Its clock tree step closes hold at
-the PHY inputs, which are timed from the `clk` port, with 10,720 hold buffers
-(1,046 endpoints before repair). With the platform's routing script, which
-takes 25% off every layer's capacity, global routing then ended in congestion
-near the PHY pins (1,377 overflows at a core utilization of 40%, 60 at 25%
-and 255 at 22%). With 5% taken off (`syn/fastroute_lh_phy.tcl`, which
-`syn/config.mk` uses for lh_phy) global routing ends with no overflow, and 7
-hold endpoints found after it were repaired. That run also passed
-`-allow_congestion` to global routing, which had nothing to act on. Its
-detailed routing was killed once out of memory beside other jobs and then
-restarted. It came down from 11,007 violations after its first pass to 102
-after its thirteenth and had not finished when this release was made, so lh_phy
-has no sign-off figures. The earlier
-lh_phy layout, whose PHY ports were timed from
-a register's clock pin, met every figure and is no longer the sign-off
-figure. lh_csr has no layout. A layout of lh_ecc at full size (36,590 cells)
-was killed by the kernel out of memory in detailed routing (11.8 GB, 5,322
+The three units were laid out on the RTL, constraints and flow settings of
+this release. lh_phy closes hold at its PHY inputs, which are timed from the
+`clk` port, with 10,720 hold buffers from the clock tree step (1,046 endpoints
+before repair) and 7 more after global routing. With the platform's routing
+script, which takes 25% off every layer's capacity, global routing ended in
+congestion near the PHY pins (1,377 overflows at a core utilization of 40%, 60
+at 25% and 255 at 22%), so `syn/config.mk` gives lh_phy a core utilization of
+25% and `syn/fastroute_lh_phy.tcl`, which takes 5% off instead. Global routing
+then ends with no overflow, and detailed routing reaches no violation after 22
+passes (11,007 after the first), in 2 h 9 min and 10.9 GB on 4 threads.
+lh_csr has no layout. A layout of lh_ecc at full size (36,590 cells) was
+killed by the kernel out of memory in detailed routing (11.8 GB, 5,322
 violations after the first iteration) while other jobs filled the machine.
 lh_rh and lh_bank (33,652 and 35,429 cells) have not been run. lh_axi
 (58,382 cells), lh_mit and lh_sched are past the 40,000 cells that `make pnr`
@@ -564,15 +559,13 @@ with its reason. This release misses these targets:
   it, which is no latency guarantee that an integrator can use. The forced write run adds to S a write above `RANK_RUN` and two waits
   of 16 cycles, and Q the 32 read rows that an aged write lets pass, which is
   argued in the specification and not proved.
-- Mutants: five of the 46 rows are equivalent mutants. m016 and m030 take the
-  two waivers that the requirements allow, and m026, m034 and m041 are
+- Mutants: six of the 47 rows are equivalent mutants. m016 and m030 take the
+  two waivers that the requirements allow, and m026, m034, m041 and m053 are
   retired as equivalent, each replaced by a row drawn on its unit, which the
   requirements do not provide for. m050 and m051 were drawn on the units of
   the two waived rows. See the mutation document.
-- Layout covers lh_map and lh_ref only, so the sign-off by layout is not
-  met. The detailed routing of lh_phy had not finished (102 violations left
-  after thirteen passes), after global routing passed with 5% taken off each
-  layer's capacity. lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
+- Layout covers lh_map, lh_ref and lh_phy only, so the sign-off by layout is
+  not met. lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
   layout with the present constraints (the lh_ecc run was killed out of
   memory in detailed routing). Two lh_csr runs were stopped in
   detailed routing to free memory on the shared machine (80% done with 1,994
@@ -586,31 +579,36 @@ with its reason. This release misses these targets:
   gate-top-rtl`), but neither of its two flat netlist builds finished, and
   the build that keeps the netlist's hierarchy as separate Verilator blocks
   has not been run. So the first half of the gate-level sign-off is not met.
-- A write-based attack on one sub-bank at T 256, L 4, PROB 16,384 and REFS 4
-  with 24 writes outstanding at the attacker leaves the benign random-read
-  port 80.8%, 75.5%, 76.6% and 76.1% of its unattacked bandwidth on seeds 1
-  to 4 against 80% (`top_rh_attack_bw_write` runs seed 2). It kept 68.2%
-  before the forced write run. An aged write now holds write mode only to
-  close its bank, take its ACT or run, but the benign port's reads of the
-  attacked bank still wait 195 cycles on average against 24 alone, and where
-  they lose that time has not been traced. Beside the same attacker at T 32
-  and L 16 (`top_rh_benign_bw_write`) the port keeps 93.6% (93.7% metered),
-  but that attack never takes its sub-bank to HEAVY, so the test, which
-  requires it, fails.
-- `lh_sched` missed 320 MHz in `make synth-unit UNIT=lh_sched` by 21.0 ps
-  (9 endpoints, from the `ref_urgent` input through the read queue's ACT
-  pick to the row field of `cmd0`). It has not been synthesized since the row
-  claim, the port share level of the read ACT pick and the forced write run
-  were added, so its slack now is not known.
-- Refresh across a timing apply: with `T_REFI2` at exactly four times
-  `T_RFCSB` and `POSTPONE` 8, a rank can issue only one set of same-bank
-  refreshes per interval, so after an apply that abandons a set at the
-  postponement bound its debt can stay at `POSTPONE` + 1 for good, which the
-  relaxed bound of the specification (Refresh) allows. No test reaches this
-  case. A validity rule of `T_REFI2` at least eight times `T_RFCSB` would
-  remove it and is not in this release.
+- Refresh with `T_REFI2` at exactly four times `T_RFCSB`: a rank can then
+  issue only one set of same-bank refreshes per interval. A rank that a
+  timing apply leaves above a lowered `POSTPONE` never comes back inside it,
+  which the specification (Refresh) states, and under traffic any delay of
+  a REFSB beyond `T_RFCSB` lets a rank at its bound fall behind with no apply
+  at all. The second case is reasoned and not tested. A validity rule of
+  `T_REFI2` at least eight times `T_RFCSB` would remove both and is not in
+  this release.
 
 Other weaknesses:
+
+- Refresh across a timing apply that leaves same-bank refresh: a rank with a
+  set in progress keeps its old mode until the set is complete. If an
+  earlier apply lowered `PULLIN` in mid-set, the rest of the set waits for
+  pull-in room and the rank can keep the old mode for several intervals. At
+  a change from fine granularity to normal mode with a set kept, the balance
+  in fine-granularity units is compared with the new bounds until the set
+  completes, so its refreshes can be urgent for that time. Neither case has
+  a test, and a set kept across power-down or self-refresh is covered by
+  reasoning only (the subchannel testbench keeps power-down off).
+- Write mode taken while no read waited now ends as soon as a read waits,
+  for all traffic. Its cost was measured with `top_seq_bw`, `top_rand_bw`
+  and the subchannel tests only.
+- A benign port reading 16-line bursts beside a read attack keeps 90.8%
+  (94.5% metered, `top_rh_attack_bw_seq`), but the rows it opens in the
+  attacked bank take 1.5 reads each instead of 8 (73 of their 99 closes are
+  auto-precharges, none alone), and its reads of that bank wait 62 cycles in
+  the read queue against 2 alone. The bank's page predictor, shared with the
+  attacker's one-read rows, is the likely reason and has not been confirmed
+  (design review row M9).
 
 - The mitigation bound is proved with the real row picker and bank timers
   only at the configuration of `make formal-mit-env` (two banks with
