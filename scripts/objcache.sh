@@ -1,26 +1,37 @@
 #!/bin/bash
 # compiler wrapper for test and mutant builds (OBJCACHE in verilated.mk): an object whose
-# source, headers and flags were compiled before is copied from MUTANT_OBJCACHE instead
+# preprocessed source and flags were compiled before is copied from MUTANT_OBJCACHE instead
 set -u
 cache=${MUTANT_OBJCACHE:?MUTANT_OBJCACHE is not set}
 args=("$@")
 
-# object, source and include folders
+# object, source and the same command as a preprocessor run
 out=
 src=
 compile=0
-dirs=(.)
+prep=()
 for ((i = 0; i < ${#args[@]}; i++)); do
   arg=${args[i]}
   case $arg in
     -o)
       out=${args[i + 1]}
       i=$((i + 1))
+      continue
       ;;
     -c) compile=1 ;;
-    -I*) dirs+=("${arg#-I}") ;;
+    -MMD | -MP) continue ;;
     *.cpp | *.c) src=$arg ;;
   esac
+  [ "$arg" = -c ] && arg=-E
+  prep+=("$arg")
+done
+
+# a precompiled header is named by its suffixed stem, which exists only as the .gch that the
+# preprocessor cannot read, so it reads the header itself
+for ((i = 0; i < ${#prep[@]}; i++)); do
+  if [ "${prep[i]}" = -include ] && [ ! -f "${prep[i + 1]}" ] && [ -f "${prep[i + 1]%.*}" ]; then
+    prep[i + 1]=${prep[i + 1]%.*}
+  fi
 done
 
 # precompiled headers and links are not cached
@@ -29,24 +40,20 @@ if [ $compile -eq 0 ] || [ -z "$src" ]; then
 fi
 
 # OBJCACHE_SCOPE=global caches only sources outside the build folder, the Verilator runtime,
-# because the generated model differs from build to build
+# because the generated model differs from build to build and its preprocessing costs time
 if [ "${OBJCACHE_SCOPE:-all}" = global ] && [[ $src != */* ]]; then
   exec "$@"
 fi
 [ -n "$out" ] || out=$(basename "${src%.*}").o
 
-# The key covers the compiler, the flags, the source and every header in the build folder and
-# the include folders. A preprocessor run per object would cost more than most compiles that it
-# saves, and every generated source includes all generated headers through the precompiled one.
-key=$(
-  {
-    "${args[0]}" --version
-    printf '%s\n' "${args[@]}"
-    cat "$src"
-    find "${dirs[@]}" -maxdepth 2 -type f \( -name '*.h' -o -name '*.hpp' -o -name '*.vh' \) -print0 2> /dev/null |
-      sort -z | xargs -0 -r sha256sum
-  } | sha256sum | cut -c1-40
-)
+# the key covers the flags and the source after preprocessing, so a changed header misses
+text=$(mktemp)
+if ! "${prep[@]}" > "$text" 2> /dev/null; then
+  rm -f "$text"
+  exec "$@"
+fi
+key=$( (printf '%s\n' "${prep[@]}" && cat "$text") | sha256sum | cut -c1-40)
+rm -f "$text"
 
 if [ -f "$cache/$key.o" ]; then
   cp "$cache/$key.o" "$out"
