@@ -71,7 +71,7 @@ $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_
 # the benign random-read port beside a write attack on one bank, at the short-window settings of
 # the attack runs, with a metered span as in rh_benign_bw_seq
 $(eval $(call vtest_shared,top_rh_benign_bw_write,top_smoke,tb_lh_top,+mode=rh_attack_bw_write \
-	+attack_name=rh_benign_bw_write +metered_span +benign_depth=64))
+	+attack_name=rh_benign_bw_write +span_metered +benign_depth=64))
 
 # the benign port beside an attack at T 256, L 4 and REFS 4, on the seed with the largest loss seen
 TOP_ATTACK_MODES := rh_attack_bw rh_attack_bw_seq rh_attack_bw_write

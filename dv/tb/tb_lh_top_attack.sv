@@ -328,7 +328,7 @@
       longint region;
       void'($value$plusargs("attack_name=%s", name));
       void'($value$plusargs("benign_depth=%d", benign_depth));
-      if ($test$plusargs("metered_span")) metered_span = 1'b1;
+      if ($test$plusargs("span_metered")) metered_span = 1'b1;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       if (!$value$plusargs("window=%d", window)) window = 19968;
       if (!$value$plusargs("warmup=%d", warmup)) warmup = 1248;

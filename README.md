@@ -325,7 +325,7 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | bandwidth a benign random-read port keeps while another port runs a many-sided attack on one sub-bank (T 32, L 16, REFS 8, RADIUS 1, 28 rows, 16 reads queued at the attacker) | 80% of its unattacked bandwidth | 96.0% with metering off, 97.4% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw` |
 | the same at T 256, L 4, PROB 16,384, REFS 4, with 24 reads outstanding at each port, seeds 1 to 8 | 80% | 93.4% to 96.0%, lowest on seed 6 | `make test-top_rh_attack_bw` (seed 6), other seeds with `ATTACK_SEED_rh_attack_bw=N` |
 | 16-line sequential bursts on the benign port beside the attack at T 256, L 4, PROB 16,384, REFS 4, 24 reads outstanding at the attacker | 80% | 91.8% with metering off, 85.0% under METER_IVL 4,096 and METER_BUDGET 16 (the sub-bank reaches HEAVY 5 and 4 times) | `make test-top_rh_benign_bw_seq` |
-| the random-read port beside an attacker that writes full lines to the 28 rows at T 256, L 4, PROB 16,384, REFS 4 | 80% | 96.4% with metering off, 93.4% under METER_IVL 4,096 and METER_BUDGET 16 (the sub-bank reaches HEAVY 4 and 5 times) | `make test-top_rh_benign_bw_write` |
+| the random-read port beside an attacker that writes full lines to the 28 rows at T 256, L 4, PROB 16,384, REFS 4 | 80% | 94.9% with metering off, 95.9% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw_write` |
 | the random-read port beside the write attack at T 256, L 4, PROB 16,384, REFS 4, 24 writes outstanding at the attacker, seeds 1 to 8 | 80% | 89.5% to 93.4%, lowest on seed 7; at L 8 (no mitigation) 95.1% to 96.8%; at L 4 under METER_IVL 4,096 and METER_BUDGET 16 91.0% to 94.0% | `make test-top_rh_attack_bw_write` (seed 7), other seeds with `ATTACK_SEED_rh_attack_bw_write=N` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
