@@ -8,11 +8,17 @@ module. This script gives every module a plain name, merges modules whose
 bodies are the same text, and writes a Verilator configuration that makes
 each module of at least --min-cells cells a hierarchical block, built on its
 own.
+
+Every module goes to a file of its own in the --output folder, which the
+build reads as a library (-y). Verilator parses every source file it is given
+in each block's build, so with the netlist in one file every block took
+3.2 GB and most of a minute to parse it.
 """
 
 import argparse
 import collections
 import hashlib
+import os
 import re
 import sys
 
@@ -93,18 +99,24 @@ def main():
             break
         merged.update(found)
 
+    # one file per module, old files removed
+    os.makedirs(args.output, exist_ok=True)
+    for old in os.listdir(args.output):
+        if old.endswith(".v"):
+            os.remove(os.path.join(args.output, old))
+
     blocks = []
-    with open(args.output, "w", encoding="utf-8") as out:
-        for name, lines in modules.items():
-            if rename[name] in merged:
-                continue
-            cells = sum(1 for line in lines if re.match(r"^  \S+ \S+ \($", line))
+    for name, lines in modules.items():
+        if rename[name] in merged:
+            continue
+        cells = sum(1 for line in lines if re.match(r"^  \S+ \S+ \($", line))
+        path = os.path.join(args.output, rename[name] + ".v")
+        with open(path, "w", encoding="utf-8") as out:
             out.write(f"module {rename[name]} (" + lines[0].split("(", 1)[1])
             for line in lines[1:]:
                 out.write(final(line))
-            out.write("\n")
-            if cells >= args.min_cells and rename[name] != "lh_top":
-                blocks.append((rename[name], cells))
+        if cells >= args.min_cells and rename[name] != "lh_top":
+            blocks.append((rename[name], cells))
 
     with open(args.config, "w", encoding="utf-8") as out:
         out.write("`verilator_config\n")

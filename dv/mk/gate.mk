@@ -68,12 +68,14 @@ GATE_TOP_SRC = $(filter-out dv/chk/% $(TOP_RTL),$(TOP_SRC))
 GATE_TOP_VFLAGS = $(GATE_VFLAGS) -Idv/tb --output-groups 24 --output-split-cfuncs 1000 --stats \
 	+define+LH_REDUCED +define+LH_GATE
 
-# gate_top(test, design): build tb_lh_top against the design files and run the mode
+# gate_top(test, design, check): build tb_lh_top against the design files, check the build and
+# run the mode
 define gate_top
 $(subst _,-,$(1)):
 	@mkdir -p $(BUILD)/$(1)
 	@$(VERILATOR) $(GATE_TOP_VFLAGS) --top-module tb_lh_top -Mdir $(BUILD)/$(1) -o Vtb_lh_top \
 		$$(GATE_TOP_SRC) $(2) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+	@$(3)
 	@BUILD=$(BUILD) RUN_LIMIT=$(GATE_TOP_TIMEOUT) scripts/run_test.sh $(1) $(BUILD)/$(1)/Vtb_lh_top \
 		+verilator+rand+reset+2 +verilator+seed+$(or $(SEED),7) +mode=$(GATE_TOP_MODE); \
 		grep -q PASS $(BUILD)/results/$(1)
@@ -82,15 +84,25 @@ endef
 # Verilator inlines a module of one instance, and read_slang gives every instance a module of
 # its own, so the netlist is built as one flat module unless its larger modules are
 # hierarchical blocks (GATE_TOP_HIER=1, the default). dv/gate/lh_gate_netlist.py renames the
-# modules, merges those of the same body and lists the blocks in hier.vlt.
+# modules, merges those of the same body and lists the blocks in hier.vlt. The modules are read
+# from a library folder, so that each block's build parses only its own modules.
 GATE_TOP_HIER ?= 1
 GATE_TOP_HIER_CELLS ?= 2000
-GATE_TOP_DESIGN = $(if $(filter 1,$(GATE_TOP_HIER)),--hierarchical $(BUILD)/gate_top/hier.vlt $(BUILD)/gate_top/netlist.v,$(GATE_NETLIST))
+GATE_TOP_DESIGN = $(if $(filter 1,$(GATE_TOP_HIER)),--hierarchical $(BUILD)/gate_top/hier.vlt \
+	-y $(BUILD)/gate_top/netlist $(BUILD)/gate_top/netlist/lh_top.v,$(GATE_NETLIST))
+
+# Verilator also looks for modules in the include folders, so a netlist module named as an RTL
+# module would be taken from rtl/ without a word. The build fails if it read any RTL module.
+GATE_TOP_FILES = $(BUILD)/gate_top/Vtb_lh_top__verFiles.dat
+GATE_TOP_CHECK = test -f $(GATE_TOP_FILES) || { echo "no file list $(GATE_TOP_FILES)"; exit 1; }; \
+	if grep -q '"$(RTLDIR)/lh_[a-z0-9_]*\.v"' $(GATE_TOP_FILES); then \
+	echo "gate-top read RTL modules:"; grep -o '"$(RTLDIR)/lh_[a-z0-9_]*\.v"' $(GATE_TOP_FILES); \
+	echo FAIL > $(BUILD)/results/gate_top; exit 1; fi
 
 # the source lists of dv/mk/top.mk are read when the recipe runs
-$(eval $(call gate_top,gate_top_rtl,$$(TOP_RTL)))
+$(eval $(call gate_top,gate_top_rtl,$$(TOP_RTL),true))
 $(eval $(call gate_top,gate_top,$$(GATE_TOP_DESIGN) $$(if $$(filter stock,$$(GATE_TOP_CELLS)),$$(ASAP7_CELLS),$$(GATE_CELLS)) \
-	dv/models/fakeregfile_*.v))
+	dv/models/fakeregfile_*.v,$$(GATE_TOP_CHECK)))
 
 gate-top: gate-netlist $(if $(filter stock,$(GATE_TOP_CELLS)),,gate-cells) $(if $(filter 1,$(GATE_TOP_HIER)),gate-top-netlist)
 
@@ -98,7 +110,7 @@ gate-top: gate-netlist $(if $(filter stock,$(GATE_TOP_CELLS)),,gate-cells) $(if 
 gate-top-netlist: gate-netlist
 	@mkdir -p $(BUILD)/gate_top
 	@python3 dv/gate/lh_gate_netlist.py $(GATE_NETLIST) --min-cells $(GATE_TOP_HIER_CELLS) \
-		--output $(BUILD)/gate_top/netlist.v --config $(BUILD)/gate_top/hier.vlt
+		--output $(BUILD)/gate_top/netlist --config $(BUILD)/gate_top/hier.vlt
 
 .PHONY: gate-netlist
 gate-netlist:

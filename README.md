@@ -469,7 +469,7 @@ Gate-level tests:
 | lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052 | not run, no layout | `make gate-lh_csr` |
 | plain cell models against the stock ones | 201 ASAP7 RVT cells | Verilator 5.052 | passes, no mismatch | `make gate-cells` |
 | top-level mode `random` (256 bursts, 3,366 cycles) | reduced-build RTL with `LH_GATE` | Verilator 5.052 | passes, 153 s build and 1.9 s run | `make gate-top-rtl` |
-| top-level mode `random` | reduced build, 560,308 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, neither of two flat builds finished (14 and 35 minutes at 5.0 GB on one core with no output), the hierarchical build has not been run | `make gate-top` |
+| top-level mode `random` | reduced build, 618,780 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, two hierarchical builds killed out of memory (4.8 GB first pass beside the block builds, 12 of 36 blocks verilated), two flat builds of an earlier netlist unfinished after 14 and 35 minutes | `make gate-top` |
 
 The same reset testbench passes on the reduced-build RTL in Icarus (no
 unknown control output in 256 cycles), which was run by hand to check the
@@ -482,17 +482,46 @@ with the stock ones, and the simulation took 2.9 s and 60.6 s. The scheduler's
 write queue of the reduced netlist (77,861 cells and 13 RAM macros) took 58 s
 and 1.3 GB to verilate on its own with the plain models.
 
-No top-level test has passed on a netlist. Each of the two builds of `make
-gate-top` on the reduced netlist reached 5.0 GB within a minute and then ran
-on one core without growing or writing any output. The first was killed by
-the kernel after 13 minutes, when the machine ran out of memory, and the
-second was stopped by hand after 35 minutes on a machine with memory to
-spare. No C++ was written, so nothing of the netlist was simulated. Which
-Verilator stage takes the time is not known, and a build that keeps the
-netlist's hierarchy has not been tried.
-The hierarchical build of 561,419 cells has not been run either, because the
-shared machine had less than 8 GB free from the end of the synthesis until
-this release.
+No top-level test has passed on a netlist. Each of the two flat builds of
+`make gate-top GATE_TOP_HIER=0` on an earlier reduced netlist (560,308 cells)
+reached 5.0 GB within a minute and then ran on one core without growing or
+writing any output. The first was killed by the kernel after 13 minutes, when
+the machine ran out of memory, and the second was stopped by hand after 35
+minutes. The stage is probably Verilator's inlining of the cell instances.
+With `--stats` the flat build of the synthesized lh_rh (33,630 cells) spent
+5.7 s of 34 s in inlining and that of lh_csr (19,506 cells) 1.2 s of 15 s, a
+growth faster than the square of the cell count. This was not confirmed on
+the reduced netlist.
+
+The hierarchical build (`make gate-top`, the default) was run twice on the
+reduced netlist of this release (618,780 cells and 166 RAM macros, `make synth
+LH_BUILD=reduced`). `dv/gate/lh_gate_netlist.py` keeps 88 modules, merges 35
+into a copy of another and makes 36 of them blocks (454,743 cells, the
+largest the scheduler's write queue with 46,460). Neither build finished.
+Verilator's first pass parses the whole netlist, takes 4.8 GB within a minute
+and stays resident while the blocks are built. In the first run every block's
+build also parsed the whole netlist (3.2 GB and 58 s to 148 s each), and the
+kernel killed the first pass out of memory after 8 minutes with 12 of the 36
+blocks verilated. The netlist is now written one module per file and read as
+a library, but `lh_top` must still be given by name (see below), which pulls
+every module into each block's build again (2.5 GB each). The second run was
+killed the same way after one minute, while a layout used 15 GB of the
+machine. Neither run reached the C++ compile or the simulation. The build
+needs an estimated 12 GB or more at three jobs and has not been tried on a
+machine with that much free.
+
+The same hierarchical flow, with the plain cell models and the RAM macro
+models, passes the unit testbenches on synthesized unit netlists, which were
+built by hand: lh_csr (19,506 cells, 4 blocks, `tb_lh_csr`, 45 s build and
+4.7 s run) and lh_rh (33,630 cells and 22 RAM macros, 3 blocks, `tb_lh_rh`
+mode `random`, 90 s build in 540 MB and 1.4 s run).
+
+Verilator also looks for a missing module in the include folders, and
+`-Irtl` is on the command line for `lh_defs.vh`, so a netlist module read from
+a library that has the name of an RTL module is taken from `rtl/` without a
+warning. A first library build of lh_rh silently simulated the RTL this way.
+`lh_top` is the one such name in the reduced netlist, so it is given by name,
+and `make gate-top` fails if the build's file list holds any RTL module.
 
 A third lh_csr layout, at full size with the present constraints, was killed
 by the kernel out of memory in detailed routing (30% done with 597
@@ -576,9 +605,10 @@ with its reason. This release misses these targets:
   synthesized, so none of the three has been laid out. No top-level test has
   passed on a netlist. `make gate-top` runs mode `random` of the top-level
   testbench on the reduced netlist and passes on the RTL (`make
-  gate-top-rtl`), but neither of its two flat netlist builds finished, and
-  the build that keeps the netlist's hierarchy as separate Verilator blocks
-  has not been run. So the first half of the gate-level sign-off is not met.
+  gate-top-rtl`), but no netlist build has finished. The flat builds stall,
+  probably in Verilator's inlining, and both hierarchical builds were killed
+  out of memory on the shared machine. Their first pass alone holds 4.8 GB.
+  So the first half of the gate-level sign-off is not met.
 - Refresh with `T_REFI2` at exactly four times `T_RFCSB`: a rank can then
   issue only one set of same-bank refreshes per interval. A rank that a
   timing apply leaves above a lowered `POSTPONE` never comes back inside it,
