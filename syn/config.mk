@@ -79,6 +79,11 @@ ifeq ($(DESIGN_NAME),lh_phy)
 export CORE_UTILIZATION ?= 25
 export FASTROUTE_TCL ?= $(LH_ROOT)/syn/fastroute_lh_phy.tcl
 endif
+# lh_rh's 22 RAM tiles fill 60% of a die at 40%, and clock-tree placement
+# found no legal site for a leaf buffer between them, so lh_rh gets a larger die
+ifeq ($(DESIGN_NAME),lh_rh)
+export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 

@@ -442,8 +442,10 @@ ps.
 | lh_map | 880 | 114.2 | 1,031 | 0 | 0 | +1,710.1 | +72.8 | +1,940.7 | +34.7 | `make pnr UNIT=lh_map` |
 | lh_ref | 1,665 | 202.3 | 1,718 | 0 | 0 | +893.9 | +75.7 | +1,058.4 | +33.7 | `make pnr UNIT=lh_ref` |
 | lh_phy | 24,325 and 14 tiles | 4,263.8 | 26,809 | 0 | 0 | +1,046.4 | +23.0 | +1,260.3 | +12.8 | `make pnr UNIT=lh_phy` |
+| lh_csr | 19,693 | 2,736.4 | 19,741 | 0 | 0 | +303.2 | +52.8 | +1,086.7 | +28.0 | `make pnr UNIT=lh_csr` |
+| lh_bank | 36,504 | 4,435.6 | 36,493 | 0 | 0 | +266.2 | +83.9 | +759.7 | +32.6 | `make pnr UNIT=lh_bank` |
 
-The three units were laid out on the RTL, constraints and flow settings of
+The five units were laid out on the RTL, constraints and flow settings of
 this release. lh_phy closes hold at its PHY inputs, which are timed from the
 `clk` port, with 10,720 hold buffers from the clock tree step (1,046 endpoints
 before repair) and 7 more after global routing. With the platform's routing
@@ -453,12 +455,21 @@ at 25% and 255 at 22%), so `syn/config.mk` gives lh_phy a core utilization of
 25% and `syn/fastroute_lh_phy.tcl`, which takes 5% off instead. Global routing
 then ends with no overflow, and detailed routing reaches no violation after 22
 passes (11,007 after the first), in 2 h 9 min and 10.9 GB on 4 threads.
-lh_csr has no layout. A layout of lh_ecc at full size (36,590 cells) was
-killed by the kernel out of memory in detailed routing (11.8 GB, 5,322
-violations after the first iteration) while other jobs filled the machine.
-lh_rh and lh_bank (33,652 and 35,429 cells) have not been run. lh_axi
-(58,382 cells), lh_mit and lh_sched are past the 40,000 cells that `make pnr`
-takes and are not laid out.
+lh_csr closes hold with 152 buffers from the clock tree step (438 endpoints
+before repair), and its detailed routing reaches no violation after 7 passes
+(4,028 after the first) in 15 minutes and 7.3 GB on 4 threads. lh_bank needs
+no hold buffer, and its detailed routing reaches no violation after 7 passes
+(5,735 after the first) in 34 minutes and 10.7 GB on 3 threads.
+
+lh_rh has no figures. With its 22 RAM tiles at the core utilization of 40%
+the clock tree step found no legal site for one leaf buffer between the
+tiles, so `syn/config.mk` gives lh_rh 30%. The run at 30% was killed by the
+kernel out of memory in detailed routing (16.3 GB, 4,916 violations in the
+second pass) while other jobs shared the machine. A layout of lh_ecc at full
+size (36,590 cells) was killed the same way in an earlier run (11.8 GB, 5,322
+violations after the first pass) and has not been run again. lh_axi (58,382
+cells), lh_mit and lh_sched are past the 40,000 cells that `make pnr` takes
+and are not laid out.
 
 Gate-level tests:
 
@@ -466,7 +477,7 @@ Gate-level tests:
 |---|---|---|---|---|
 | lh_map unit testbench (`lh_map_full`) | routed lh_map | Verilator 5.052, ASAP7 cell models | passes | `make gate-lh_map` |
 | reset from X, every control output known for 256 cycles | reduced build, 560,474 cells | Icarus Verilog 13.0 | passes, no unknown control output in 256 cycles, 215 s with the compile | `make gate-reset` |
-| lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052 | not run, no layout | `make gate-lh_csr` |
+| lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052, ASAP7 cell models | passes, 51 s build and 66 s run | `make gate-lh_csr` |
 | plain cell models against the stock ones | 201 ASAP7 RVT cells | Verilator 5.052 | passes, no mismatch | `make gate-cells` |
 | top-level mode `random` (256 bursts, 3,366 cycles) | reduced-build RTL with `LH_GATE` | Verilator 5.052 | passes, 153 s build and 1.9 s run | `make gate-top-rtl` |
 | top-level mode `random` | reduced build, 618,780 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, two hierarchical builds killed out of memory (4.8 GB first pass beside the block builds, 12 of 36 blocks verilated), two flat builds of an earlier netlist unfinished after 14 and 35 minutes | `make gate-top` |
@@ -522,11 +533,6 @@ a library that has the name of an RTL module is taken from `rtl/` without a
 warning. A first library build of lh_rh silently simulated the RTL this way.
 `lh_top` is the one such name in the reduced netlist, so it is given by name,
 and `make gate-top` fails if the build's file list holds any RTL module.
-
-A third lh_csr layout, at full size with the present constraints, was killed
-by the kernel out of memory in detailed routing (30% done with 597
-violations, 28.5 minutes, 4.9 GB) while other jobs filled the machine, so
-lh_csr has no figures.
 
 ## Known issues
 
@@ -593,13 +599,10 @@ with its reason. This release misses these targets:
   retired as equivalent, each replaced by a row drawn on its unit, which the
   requirements do not provide for. m050 and m051 were drawn on the units of
   the two waived rows. See the mutation document.
-- Layout covers lh_map, lh_ref and lh_phy only, so the sign-off by layout is
-  not met. lh_csr, lh_rh, lh_bank and lh_ecc fit `make pnr` and have no
-  layout with the present constraints (the lh_ecc run was killed out of
-  memory in detailed routing). Two lh_csr runs were stopped in
-  detailed routing to free memory on the shared machine (80% done with 1,994
-  violations, and 30% done with 597 violations when the kernel killed it
-  out of memory). lh_axi, lh_mit and lh_sched are past the flow's size, and
+- Layout covers lh_map, lh_ref, lh_phy, lh_csr and lh_bank only, so the
+  sign-off by layout is not met. lh_rh and lh_ecc fit `make pnr` and have no
+  layout with the present constraints (both runs were killed out of memory
+  in detailed routing on the shared machine). lh_axi, lh_mit and lh_sched are past the flow's size, and
   `make pnr` now builds them at the reduced sizes of `syn/sizes.mk`, but
   lh_axi stays past 40,000 cells there and the reduced lh_sched has not been
   synthesized, so none of the three has been laid out. No top-level test has
