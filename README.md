@@ -348,21 +348,19 @@ random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| tests | every test passes or is listed | 188 pass, 1 fails, 8 listed in `dv/known_issues.txt` fail (197 tests); the one failure, `top_rh_meter`, passes with the scoreboard fix below | `make test` |
+| tests | every test passes or is listed | 206 pass and 2 listed in `dv/known_issues.txt` fail (208 tests) | `make test` |
 | line coverage of the shipped RTL, both builds, whole suite | 90% | 99.6% (3,036 of 3,048 points) | `make coverage` |
 | branch coverage, the same | 90% | 98.9% (1,274 of 1,288) | `make coverage` |
 | cover points of the test plan | every one hit | 94 of 94 | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 447 s in CI | `make formal` |
+| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 474 s in CI | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
-| mutant rows in CI | every row killed | 41 of 41 live rows killed in 1,931 s; m016 and m030 waived, m026, m034 and m041 retired as equivalent beyond the two waivers (see the known issues). m041's line had moved, so CI reported it gone; its miter, brought up to the ports of the row claim, proves it equivalent again at its new line (`MUTANT_PROVE_DEFINES=-DLH_REDUCED scripts/mutants.sh prove m041`), and m026's miter does the same with the ports of the forced write run | `make mutants` |
-| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | 2,561 s (42.7 minutes) on 8 cores beside one layout of 3 threads: lint 310 s and elab 184 s from the start, `make test` 1,568 s (196 passed, 4 listed failures), mutants 1,931 s from 630 s, coverage 2 s and formal 447 s after the tests; exit 0. The time on 2 cores is not known | `.ci/run` |
+| mutant rows in CI | every row killed | 41 of 41 live rows killed in 2,355 s; m016 and m030 waived, m026, m034, m041 and m053 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
+| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | 3,370 s (56.2 minutes) on 8 cores, beside a layout of 4 threads for its first 20 minutes: lint 488 s and elab 287 s from the start, `make test` 2,546 s (206 passed, 2 listed failures), mutants 2,355 s from 1,015 s, coverage 4 s and formal 474 s after the tests; exit 0. The time on 2 cores is not known | `.ci/run` |
 
-The run in the table was made on the RTL of this release. The commits after
-it change documents, the line of mutant row m041, the miter of m041 and the
-wait limit of `subch_aged_pair_run1` (from 30,000 to 2,000 cycles, which its
-aged write meets at 459), and remove that test from the known issues.
+The run in the table was made on the commit of this release before its last
+README edit.
 
 Coverage counts Verilator's line points of every module in `rtl/lh_top.f`, and
 as branches the `?:` and if/else arms together with every arm of an if-else-if
@@ -463,9 +461,11 @@ no hold buffer, and its detailed routing reaches no violation after 7 passes
 
 lh_rh has no figures. With its 22 RAM tiles at the core utilization of 40%
 the clock tree step found no legal site for one leaf buffer between the
-tiles, so `syn/config.mk` gives lh_rh 30%. The run at 30% was killed by the
-kernel out of memory in detailed routing (16.3 GB, 4,916 violations in the
-second pass) while other jobs shared the machine. A layout of lh_ecc at full
+tiles, so `syn/config.mk` gives lh_rh 30%. Both runs at 30% were killed by
+the kernel out of memory in detailed routing (16.3 GB with 4,916 violations
+in the second pass, and 15.9 GB in the second pass of a run resumed at
+detailed routing), while other jobs shared the machine. Detailed routing of
+lh_rh needs more than 16 GB on 4 threads. A layout of lh_ecc at full
 size (36,590 cells) was killed the same way in an earlier run (11.8 GB, 5,322
 violations after the first pass) and has not been run again. lh_axi (58,382
 cells), lh_mit and lh_sched are past the 40,000 cells that `make pnr` takes
@@ -700,7 +700,21 @@ Other weaknesses:
   top-level builds stay at `-O1`.
   A top-level run simulates about 650 cycles per CPU second, and about 89% of
   it is spent in the subchannel RTL with its bound checkers and coverage
-  counters.
+  counters. A `perf` profile of the first 100 s of `top_rh_benign_bw`, with
+  each generated function traced to its source through its coverage
+  counters, gave `lh_sched_pick` 27.6%, subchannel code with no counter
+  (assignments and checkers) 24.2%, `lh_mit` 8.7%, `lh_sched_age` 7.0%, the
+  assertion enable checks 3.3% and the testbench with its models and DPI
+  about 10%. Line coverage adds one counter per generate iteration (61,221
+  per subchannel in `lh_sched_pick`, 12,566 in `lh_sched_age` and 12,087 in
+  `lh_mit`), which `scripts/coverage.py` merges into a few points per line.
+  Those counters turn the pick matrices into branching code and take most
+  of the set-up and write of about 2 CPU seconds in a short run. A change of
+  testbench or build flags alone does not reach 9,000 CPU seconds; the
+  matrices would need a form that Verilator does not unroll into
+  per-iteration points, or coverage counted otherwise. Neither is in this
+  release. A top-level build (`top_smoke`) takes about 1,000 CPU seconds,
+  187 of them in Verilator.
 - `.ci/run` has not been run on two cores with the present flags. The only
   such run, on a clean clone pinned to two cores of the 8-core machine while
   the other six carried a load of about 25 and 20 of its 24 GB were in use,
