@@ -47,9 +47,10 @@ port                dir    width  description
 
 ``temp_rate`` passes through a two-flop synchronizer. Value 0 keeps the
 programmed refresh intervals, 1 halves them and 2 or 3 divides them by four.
-Values 2 and 3 may be driven only while ``T_REFI`` / 4 (``T_REFI2`` / 4 in
-fine-granularity mode) exceeds ``T_RFC1``, and with same-bank refresh is at
-least 4 ``T_RFCSB``. The reset values do not meet this with same-bank refresh. A
+Value 1 may be driven only while the halved interval of the active refresh
+mode meets the interval rule of `Apply`_, and values 2 and 3 only while the
+quartered interval does. The reset values meet it for 1, and with same-bank
+refresh not for 2 and 3. A
 change takes effect from the next refresh interval. The two bits of
 ``temp_rate`` can change in any order and reach the block up to two cycles
 apart. Each refresh interval uses the fastest rate among the synchronized
@@ -730,8 +731,19 @@ and ``IRQ_STATUS.APPLY_REFUSED`` are set. A valid apply clears its refused bit.
 Timing values are checked as follows: every ``T_`` value must be at least 1,
 WL 4 to 16 and RL at least 2, ``T_REFI`` and ``T_REFI2`` at least 64,
 ``REF_CTRL.POSTPONE`` and ``REF_CTRL.PULLIN`` 1 to 4 in normal mode and 1 to 8
-in fine-granularity mode, and with same-bank refresh ``T_REFI2`` at least four
-times ``T_RFCSB``. A
+in fine-granularity mode, and the interval of the new refresh mode must hold
+one refresh and the close of a bank. With
+
+.. code-block:: text
+
+   T_CLOSE = max(T_PD, T_CPDED) + T_XP + max(T_RAS, T_WR, T_RTP) + T_RP + 16
+
+that is ``T_REFI`` at least ``T_RFC1`` + T_CLOSE in normal mode, ``T_REFI2``
+at least ``T_RFC1`` + T_CLOSE in fine-granularity mode without same-bank
+refresh, and ``T_REFI2`` at least 4 ``T_RFCSB`` + T_CLOSE with same-bank
+refresh. The power timing values (see `Power (direct)`_) are those in force
+in the cycle of the check. They take effect at once and are not checked, so
+a write that raises them must keep this rule for the active timing. A
 write to a shadow while its apply is pending changes the shadow and is taken
 by that apply.
 
@@ -1375,7 +1387,11 @@ refreshes issued since then (a complete set of four REFSB counts as one). A
 rank must always have D(t) - R(t) at most ``REF_CTRL.POSTPONE`` and R(t) - D(t)
 at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
 normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
-its postponement bound blocks ACT to its target banks until it issues.
+its postponement bound closes every bank that it has still to refresh and
+blocks ACT to them until it issues. For a REFAB these are the banks of the
+rank, and for a same-bank set the banks of its remaining indexes, so the set
+is completed without waiting again for banks that demand ACTs opened. The
+interval rule of `Apply`_ lets such a refresh issue within one interval.
 
 A timing apply carries each rank's D(t) - R(t) over, converted at two
 fine-granularity refreshes per normal refresh when it changes
@@ -1387,10 +1403,11 @@ command on ``m_phyS_cmd0`` up to cycle q + 2 of `Apply`_ was chosen before the
 new values were in force.
 
 A same-bank set in progress at a timing apply is always completed in index
-order, and after an apply that leaves same-bank refresh its rank keeps the old
-refresh mode (its interval, its units and REFSB), owes the remaining REFSB at
-once while its pull-in allows, and takes the new mode in the cycle in which
-its REFSB of index 3 is on ``m_phyS_cmd0``. These REFSB are owed refreshes,
+order, and after an apply that leaves same-bank refresh its rank keeps
+fine-granularity refresh (intervals of the ``T_REFI2`` in force, its units and
+REFSB), owes the remaining REFSB at once while its pull-in allows, and takes
+the new mode in the cycle in which its REFSB of index 3 is on
+``m_phyS_cmd0``, where the interval in progress ends at its old length. These REFSB are owed refreshes,
 not urgent ones, so they block no ACT unless the rank is at its postponement
 bound. A refused apply leaves the refresh state as it was.
 
@@ -1403,9 +1420,7 @@ which it lies inside, its D(t) - R(t) is at most the larger of ``POSTPONE``
 and one above its lowest value since that cycle, because an interval can end
 before the urgent refresh completes. Its R(t) - D(t) is at most the larger of
 ``PULLIN`` and its value in that cycle, and a later apply in this time does
-not start the count again. A rank that can issue only one refresh per
-interval, for example with same-bank refresh and ``T_REFI2`` exactly four
-times ``T_RFCSB``, does not come back inside lowered bounds.
+not start the count again.
 
 Nominal refresh mode and ``SB_EN`` are chosen in the test configuration so that
 the sequential read target can be met (the reset value of ``REF_CTRL`` selects
