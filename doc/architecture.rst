@@ -1053,8 +1053,10 @@ A timing apply does not touch the bank index, so a set in progress goes on
 across it. The rank's own mode is the configured one, except that a rank whose
 index is not 0 after counting the command on the pins stays in fine-granularity
 same-bank mode. After an apply that leaves same-bank refresh such a rank keeps
-its interval length, balance units and REFSB until the REFSB of index 3 is on
-the pins, and in that cycle the balance is counted and then converted.
+fine-granularity intervals, balance units and REFSB until the REFSB of index 3
+is on the pins, and in that cycle the balance is counted and then converted.
+Each interval takes its length at its start, from the ``T_REFI2`` then active,
+so the interval in progress at that REFSB ends at its old length.
 
 The count takes the command on the pins at once, but the mode shown to the
 scheduler (``ref_sb`` and the units of the flags) comes from flops only,
