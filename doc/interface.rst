@@ -731,19 +731,27 @@ and ``IRQ_STATUS.APPLY_REFUSED`` are set. A valid apply clears its refused bit.
 Timing values are checked as follows: every ``T_`` value must be at least 1,
 WL 4 to 16 and RL at least 2, ``T_REFI`` and ``T_REFI2`` at least 64,
 ``REF_CTRL.POSTPONE`` and ``REF_CTRL.PULLIN`` 1 to 4 in normal mode and 1 to 8
-in fine-granularity mode, and the interval of the new refresh mode must hold
-one refresh and the close of a bank. With
+in fine-granularity mode, and the refresh interval must hold one refresh and
+the close of the rank's banks. With
 
 .. code-block:: text
 
-   T_CLOSE = max(T_PD, T_CPDED) + T_XP + max(T_RAS, T_WR, T_RTP) + T_RP + 16
+   P       = max(max(T_PD, T_CPDED) + T_XP, T_XS)
+   T_CLOSE = P + max(T_RAS, T_WR, T_RTP) + T_RP + 16
 
 that is ``T_REFI`` at least ``T_RFC1`` + T_CLOSE in normal mode, ``T_REFI2``
 at least ``T_RFC1`` + T_CLOSE in fine-granularity mode without same-bank
 refresh, and ``T_REFI2`` at least 4 ``T_RFCSB`` + T_CLOSE with same-bank
-refresh. The power timing values (see `Power (direct)`_) are those in force
-in the cycle of the check. They take effect at once and are not checked, so
-a write that raises them must keep this rule for the active timing. A
+refresh. An apply that enters same-bank refresh from another mode needs
+``T_REFI2`` at least max(``T_RFC1``, ``T_RFCSB``) + 3 ``T_RFCSB`` + T_CLOSE,
+because its first REFSB can wait ``T_RFC1`` for the last REFAB, and an apply
+that leaves same-bank refresh needs ``T_REFI2`` at least 4 ``T_RFCSB`` +
+T_CLOSE too, because a set in progress is completed at that interval (see
+`Refresh`_). Each timing value in these sums is the larger of its active and
+its new value, because a command issued before the apply keeps its old
+constraint. The power timing values (see `Power (direct)`_) are those in force
+in the cycle of the check. They take effect at once and are not checked, so a
+write that raises them must keep this rule for the active timing. A
 write to a shadow while its apply is pending changes the shadow and is taken
 by that apply.
 
@@ -1387,11 +1395,12 @@ refreshes issued since then (a complete set of four REFSB counts as one). A
 rank must always have D(t) - R(t) at most ``REF_CTRL.POSTPONE`` and R(t) - D(t)
 at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
 normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
-its postponement bound closes every bank that it has still to refresh and
-blocks ACT to them until it issues. For a REFAB these are the banks of the
-rank, and for a same-bank set the banks of its remaining indexes, so the set
-is completed without waiting again for banks that demand ACTs opened. The
-interval rule of `Apply`_ lets such a refresh issue within one interval.
+its postponement bound closes every open bank of its rank with a PREAB, takes
+no new column command to the rank (one already chosen still issues) and
+blocks ACT to the rank until it issues. For a same-bank set that is until its
+REFSB of index 3, so the set is completed without waiting again for banks
+that demand ACTs opened. The interval rule of `Apply`_ lets such a refresh
+issue within one interval.
 
 A timing apply carries each rank's D(t) - R(t) over, converted at two
 fine-granularity refreshes per normal refresh when it changes
