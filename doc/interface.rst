@@ -736,8 +736,7 @@ the close of the rank's banks. With
 
 .. code-block:: text
 
-   P       = max(max(T_PD, T_CPDED) + T_XP, T_XS)
-   T_CLOSE = P + max(T_RAS, T_WR, T_RTP) + T_RP + 16
+   T_CLOSE = max(T_PD, T_CPDED) + T_XP + max(T_RAS, T_WR, T_RTP) + T_RP + 16
 
 that is ``T_REFI`` at least ``T_RFC1`` + T_CLOSE in normal mode, ``T_REFI2``
 at least ``T_RFC1`` + T_CLOSE in fine-granularity mode without same-bank
@@ -747,7 +746,9 @@ refresh. An apply that enters same-bank refresh from another mode needs
 because its first REFSB can wait ``T_RFC1`` for the last REFAB, and an apply
 that leaves same-bank refresh needs ``T_REFI2`` at least 4 ``T_RFCSB`` +
 T_CLOSE too, because a set in progress is completed at that interval (see
-`Refresh`_). Each timing value in these sums is the larger of its active and
+`Refresh`_). The interval must also be at least ``T_XS`` + 16, so that the
+first refresh after a self-refresh exit issues within two intervals. Each
+timing value in these sums is the larger of its active and
 its new value, because a command issued before the apply keeps its old
 constraint. The power timing values (see `Power (direct)`_) are those in force
 in the cycle of the check. They take effect at once and are not checked, so a
