@@ -1396,12 +1396,13 @@ refreshes issued since then (a complete set of four REFSB counts as one). A
 rank must always have D(t) - R(t) at most ``REF_CTRL.POSTPONE`` and R(t) - D(t)
 at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
 normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
-its postponement bound closes every open bank of its rank with a PREAB, takes
-no new column command to the rank (one already chosen still issues) and
-blocks ACT to the rank until it issues. For a same-bank set that is until its
-REFSB of index 3, so the set is completed without waiting again for banks
-that demand ACTs opened. The interval rule of `Apply`_ lets such a refresh
-issue within one interval.
+its postponement bound blocks ACT to every bank that it has still to refresh
+until it issues. These are the banks of the rank for a REFAB and the banks of
+the current index to index 3 for a same-bank set, so the set is completed
+without waiting again for banks that demand ACTs opened. While one of those
+banks is open, the rank is closed with a PREAB, and until the PREAB the rank
+takes no ACT and no new column command (one already chosen still issues).
+The interval rule of `Apply`_ lets such a refresh issue within one interval.
 
 A timing apply carries each rank's D(t) - R(t) over, converted at two
 fine-granularity refreshes per normal refresh when it changes
