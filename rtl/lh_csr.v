@@ -284,7 +284,8 @@ module lh_csr (
   wire                      timing_shadow_valid;
   wire [               3:0] ref_bound_max;
   wire                      ref_bounds_valid;
-  wire                      ref_sb_fits;
+  wire                      ref_interval_fits;
+  wire [               8:0] power_exit_next;
 
   reg                       map_pending_reg;
   reg                       map_apply_reg;
@@ -467,7 +468,8 @@ module lh_csr (
       .cfg_t_cpded(cfg_t_cpded),
       .cfg_t_csl(cfg_t_csl),
       .cfg_t_xs(cfg_t_xs),
-      .cfg_t_xs_dll(cfg_t_xs_dll)
+      .cfg_t_xs_dll(cfg_t_xs_dll),
+      .power_exit_next(power_exit_next)
   );
 
   // address decode and read data
@@ -701,7 +703,7 @@ module lh_csr (
       && (timing_shadow_next[TM_WL+:6] >= WL_MIN)
       && (timing_shadow_next[TM_WL+:6] <= WL_MAX)
       && ref_bounds_valid
-      && ref_sb_fits;
+      && ref_interval_fits;
 
   // postpone and pull-in bounds
   assign ref_bound_max = timing_shadow_next[TM_FGR] ? REF_BOUND_FGR : REF_BOUND_NORMAL;
@@ -710,9 +712,62 @@ module lh_csr (
       && (|timing_shadow_next[TM_PULLIN+:4])
       && (timing_shadow_next[TM_PULLIN+:4] <= ref_bound_max);
 
-  // a set of four same-bank refreshes must fit in one interval
-  assign ref_sb_fits = !(timing_shadow_next[TM_FGR] && timing_shadow_next[TM_SB_EN])
-      || (timing_shadow_next[TM_REFI2+:16] >= {4'd0, timing_shadow_next[TM_RFCSB+:10], 2'b00});
+  // an interval must hold one refresh and the close of a bank
+  // The sum is registered a cycle ahead of the check, from the shadow as it stands after a write
+  // in its setup or access phase, because a write whose access cycle is the check cycle is taken
+  // by the apply. APB keeps the address and data stable from setup to access.
+  wire write_ahead = s_apb_psel && s_apb_pwrite && !apb_ready_reg && !write_error && (&s_apb_pstrb);
+  reg [TM_W-1:0] timing_ahead;
+  reg [7:0] row_close_ahead;
+  reg [11:0] refresh_ahead;
+  reg [15:0] ref_need_reg;
+  reg [15:0] ref_interval_reg;
+
+  always @(*) begin
+    timing_ahead = timing_shadow_reg;
+    if (write_ahead && (word_addr >= `LH_REG_T_RCD) && (word_addr <= `LH_REG_T_RANK)) begin
+      timing_ahead[TM_T8+t8_index*8+:8] = s_apb_pwdata[7:0];
+    end
+    if (write_ahead && (word_addr == `LH_REG_T_RFC1)) begin
+      timing_ahead[TM_RFC1+:10] = s_apb_pwdata[9:0];
+    end
+    if (write_ahead && (word_addr == `LH_REG_T_RFCSB)) begin
+      timing_ahead[TM_RFCSB+:10] = s_apb_pwdata[9:0];
+    end
+    if (write_ahead && (word_addr == `LH_REG_T_REFI)) begin
+      timing_ahead[TM_REFI+:16] = s_apb_pwdata[15:0];
+    end
+    if (write_ahead && (word_addr == `LH_REG_T_REFI2)) begin
+      timing_ahead[TM_REFI2+:16] = s_apb_pwdata[15:0];
+    end
+    if (write_ahead && (word_addr == `LH_REG_REF_CTRL)) begin
+      timing_ahead[TM_FGR] = s_apb_pwdata[0];
+      timing_ahead[TM_SB_EN] = s_apb_pwdata[1];
+    end
+
+    row_close_ahead = timing_ahead[TM_T8+T8_RAS*8+:8];
+    if (timing_ahead[TM_T8+T8_WR*8+:8] > row_close_ahead) begin
+      row_close_ahead = timing_ahead[TM_T8+T8_WR*8+:8];
+    end
+    if (timing_ahead[TM_T8+T8_RTP*8+:8] > row_close_ahead) begin
+      row_close_ahead = timing_ahead[TM_T8+T8_RTP*8+:8];
+    end
+    refresh_ahead = (timing_ahead[TM_FGR] && timing_ahead[TM_SB_EN]) ?
+        {timing_ahead[TM_RFCSB+:10], 2'b00} : {2'b00, timing_ahead[TM_RFC1+:10]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_need_reg <= 16'd0;
+      ref_interval_reg <= 16'd0;
+    end else begin
+      ref_need_reg <= {4'd0, refresh_ahead} + {8'd0, row_close_ahead} +
+          {8'd0, timing_ahead[TM_T8+T8_RP*8+:8]} + {7'd0, power_exit_next} + 16'd16;
+      ref_interval_reg <= timing_ahead[TM_FGR] ? timing_ahead[TM_REFI2+:16] : timing_ahead[TM_REFI+:16];
+    end
+  end
+
+  assign ref_interval_fits = ref_interval_reg >= ref_need_reg;
 
   // apply: pending until quiescent is seen, then check and copy in the next cycle
   assign map_start = map_pending_reg && quiescent;

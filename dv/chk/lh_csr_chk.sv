@@ -62,7 +62,13 @@ module lh_csr_chk (
     input logic [               3:0] cfg_ref_postpone,
     input logic [               3:0] cfg_ref_pullin,
     input logic [               5:0] cfg_lat_rl,
-    input logic [               5:0] cfg_lat_wl
+    input logic [               5:0] cfg_lat_wl,
+    input logic [               7:0] cfg_t_pd,
+    input logic [               7:0] cfg_t_xp,
+    input logic [               7:0] cfg_t_cpded,
+    input logic                      cfg_timing_epoch,
+    input logic [             193:0] timing_shadow_next,
+    input logic                      ref_interval_fits
 );
 
   logic         seen_reset = 1'b0;
@@ -90,6 +96,9 @@ module lh_csr_chk (
   logic [120:0] map_active;
   logic [120:0] map_shadow;
   logic [ 87:0] t8_active;
+  logic         epoch_prev;
+  logic [ 15:0] power_exit;
+  logic [ 15:0] power_exit_prev;
 
   // start after the first reset, and look back only across cycles out of reset
   always_ff @(posedge clk) begin
@@ -102,6 +111,8 @@ module lh_csr_chk (
     timing_pending_prev <= timing_pending_reg;
     map_refused_prev <= map_refused_reg;
     timing_refused_prev <= timing_refused_reg;
+    epoch_prev <= cfg_timing_epoch;
+    power_exit_prev <= power_exit;
   end
 
   assign checking = rst_n && seen_reset;
@@ -165,11 +176,26 @@ module lh_csr_chk (
     active_timing_valid &= cfg_t_refi >= 16'd64 && cfg_t_refi2 >= 16'd64;
     active_timing_valid &= cfg_ref_postpone != 0 && cfg_ref_postpone <= ref_bound;
     active_timing_valid &= cfg_ref_pullin != 0 && cfg_ref_pullin <= ref_bound;
-    active_timing_valid &= !(cfg_ref_fgr && cfg_ref_sb_en) || cfg_t_refi2 >= 16'(cfg_t_rfcsb) * 16'd4;
     for (int t = 0; t < 15; t++) begin
       active_timing_valid &= timing_active[t*8+:8] != 8'd0;
     end
   end
+
+  // interval rule on a timing record, with the power exit time given
+  function automatic logic [15:0] interval_of(logic [193:0] tm);
+    return tm[172] ? tm[156+:16] : tm[140+:16];
+  endfunction
+
+  function automatic logic [15:0] need_of(logic [193:0] tm, logic [15:0] power_exit);
+    logic [15:0] row_close;
+    row_close = 16'(tm[2*8+:8]);
+    if (16'(tm[13*8+:8]) > row_close) row_close = 16'(tm[13*8+:8]);
+    if (16'(tm[12*8+:8]) > row_close) row_close = 16'(tm[12*8+:8]);
+    need_of = power_exit + row_close + 16'(tm[1*8+:8]) + 16'd16;
+    need_of += (tm[172] && tm[173]) ? 16'(tm[130+:10]) * 16'd4 : 16'(tm[120+:10]);
+  endfunction
+
+  assign power_exit = 16'(cfg_t_pd > cfg_t_cpded ? cfg_t_pd : cfg_t_cpded) + 16'(cfg_t_xp);
 
   // apb4 master rules
   a_enable_needs_select :
@@ -233,6 +259,12 @@ module lh_csr_chk (
   assert property (@(posedge clk) disable iff (!checking) active_map_valid);
   a_active_timing_valid :
   assert property (@(posedge clk) disable iff (!checking) active_timing_valid);
+  a_copy_interval_fits :
+  assert property (@(posedge clk) disable iff (!past_ok)
+                   cfg_timing_epoch != epoch_prev |-> interval_of(timing_active) >= need_of(timing_active, power_exit_prev));
+  a_check_interval_fits :
+  assert property (@(posedge clk) disable iff (!past_ok) timing_apply_reg |->
+                   ref_interval_fits == (interval_of(timing_shadow_next) >= need_of(timing_shadow_next, power_exit)));
   a_pending_blocks :
   assert property (@(posedge clk) disable iff (!checking)
                    map_pending_reg || map_apply_reg || timing_pending_reg || timing_apply_reg
