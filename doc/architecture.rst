@@ -481,6 +481,18 @@ earlier than the next cycle. A bank with mitigation work skips the closing bit
 and is precharged as soon as ``pre_ok`` allows, because ``bank_busy`` already
 masks its CAS readiness.
 
+A refresh that is owed but not at its bound closes only banks without queued
+work, the rank with a PREAB for a REFAB and the banks of the current index for a
+REFSB. A refresh at its bound blocks ACT to every bank that it has still to
+refresh, which is the whole rank for a REFAB and the banks of the current index
+to 3 for a same-bank set (``ref_left``). While one of these banks is open, the
+rank's closing bit is set, so that a PREAB closes the rank and CAS to the rank
+is masked. The PREAB also closes the banks of indexes that the set has already
+refreshed, and every bank of the rank is blocked from ACT while the closing
+bit is set, because a new ACT would hold the PREAB for ``T_RAS``. After the
+PREAB no bank of ``ref_left`` can open again before its refresh, so the rank is
+closed once per refresh and banks of refreshed indexes serve demand at once.
+
 A bank is closed for a miss of the current mode only when no hit of either mode
 is queued to its open row. A bank whose idle timer (``PAGE.IDLE_CLOSE``) has
 expired is closed unless hits of the current mode are queued, or hits of the
@@ -864,6 +876,17 @@ access. No path runs from an APB input to an APB output.
 Counters count an event in the cycle after its pulse. The apply takes place in
 the cycle after ``quiescent`` is seen high with an apply pending, and the
 active outputs change in the cycle after that.
+
+The interval rule of a timing apply is split over two cycles to keep its adders
+off the path from the APB inputs to the active registers. In every cycle
+``ref_need_reg`` is loaded with the refresh time and T_CLOSE, and
+``ref_interval_reg`` with the interval of the refresh mode, both from the shadow
+with the write applied whose setup or access phase is in that cycle, and with
+the power-down exit time that ``lh_csr_pm`` will hold in the next cycle
+(``power_exit_next``). The check cycle compares the two registers only. APB
+holds the address and data from the setup phase into the access phase, and
+writes are at least three cycles apart, so the registers always match the
+values that the check takes.
 
 ``lh_csr`` instantiates ``lh_csr_ras``, which decodes the offsets 0x200 to
 0x27F by itself, and ``lh_csr_pm`` beside ``lh_csr_rh``, which answer for the

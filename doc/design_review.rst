@@ -179,6 +179,21 @@ specification. A test marked failing is in the known-issues list.
      - ``subch_ref_apply_refi4``, ``subch_ref_apply_chain``,
        ``subch_ref_apply_mode``, ``subch_ref_apply_keep``,
        ``subch_ref_apply_balance``
+   * - 16
+     - Same-bank refresh at ``POSTPONE`` 1 with ``T_REFI2`` four times
+       ``T_RFCSB`` under traffic from every port. The REFSB of index 0 at its
+       bound waits for ``T_WR`` of a write, demand ACTs open banks of indexes
+       2 and 3 meanwhile, and they are held for ``T_RAS``, so the set cannot
+       complete in the interval. An idle REFAB every 100 cycles against an
+       interval of 64 (``T_RFC1`` above ``T_REFI``) was accepted as well.
+     - missed bound
+     - A timing apply is refused unless its interval holds the refresh and
+       the close of a bank (T_CLOSE in the interface specification, Apply).
+       A refresh at its bound closes the banks of all its remaining indexes
+       with one PREAB and blocks ACT to them until it issues.
+     - ``subch_ref_edge_sb`` to ``subch_ref_edge_sb3``,
+       ``subch_ref_edge_ab``, ``subch_ref_edge_ab2``, assertions
+       ``a_urgent_no_act`` and ``a_check_interval_fits``
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The
