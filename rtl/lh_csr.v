@@ -715,8 +715,9 @@ module lh_csr (
   // an interval must hold one refresh and the close of a bank
   // The sum is registered a cycle ahead of the check, from the shadow as it stands after a write
   // in its setup or access phase, because a write whose access cycle is the check cycle is taken
-  // by the apply. APB keeps the address and data stable from setup to access.
-  wire write_ahead = s_apb_psel && s_apb_pwrite && !apb_ready_reg && !write_error && (&s_apb_pstrb);
+  // by the apply. APB keeps the address and data stable from setup to access. Every timing
+  // register is mapped and lockable, so the lock alone decides whether such a write is refused.
+  wire write_ahead = s_apb_psel && s_apb_pwrite && !apb_ready_reg && !lock_reg && (&s_apb_pstrb);
   reg [TM_W-1:0] timing_ahead;
   reg [7:0] row_close_ahead;
   reg [11:0] refresh_ahead;
