@@ -53,6 +53,12 @@ $(eval $(call subch_mode,subch_ref_apply_keep,+mode=ref_apply_mode +keep +seed=5
 $(eval $(call subch_mode,subch_ref_apply_refi4,+mode=ref_apply_mode +refi4 +seed=57))
 $(eval $(call subch_mode,subch_ref_apply_chain,+mode=ref_apply_mode +chain +seed=58))
 $(eval $(call subch_mode,subch_temp_rate_skew,+mode=temp_rate_skew +seed=55))
+# refresh at the legal edge of the interval rule, POSTPONE 1, under row misses with many writes
+$(eval $(call subch_mode,subch_ref_edge_sb,+mode=ref_edge +seed=61))
+$(eval $(call subch_mode,subch_ref_edge_sb2,+mode=ref_edge +seed=62))
+$(eval $(call subch_mode,subch_ref_edge_sb3,+mode=ref_edge +seed=63))
+$(eval $(call subch_mode,subch_ref_edge_ab,+mode=ref_edge +refab +seed=64))
+$(eval $(call subch_mode,subch_ref_edge_ab2,+mode=ref_edge +refab +seed=65))
 $(eval $(call subch_mode,subch_idle_close_run,+mode=idle_close_run +seed=53))
 $(eval $(call subch_mode,subch_slow_timing,+mode=slow_timing +seed=54))
 $(eval $(call subch_mode,subch_aged_pair,+mode=aged_pair +seed=55))

@@ -1872,7 +1872,7 @@ module tb_lh_subch;
     #1;
     case (mode)
       "closes": begin
-        config_refresh(1, 1, 4, 4, 1248, 200, 0);
+        config_refresh(1, 1, 4, 4, 1248, 4 * int'(cfg_t_rfcsb) + close_cycles(), 0);
         cfg_page_idle_close = 16'd3;
       end
       "ref_ab": config_refresh(0, 0, 1, 1, 320, 624, 0);
@@ -1880,6 +1880,7 @@ module tb_lh_subch;
       "ref_idle": config_refresh(0, 0, 1, 3, 320, 624, 0);
       "ref_apply_balance": config_refresh(1, 1, 8, 2, 1248, 624, 0);
       "temp_rate_skew": config_refresh(0, 0, 1, 3, 1248, 624, 1);
+      "ref_edge": config_ref_edge();
       "mit_faw": begin
         cfg_page_policy = 2'd2;
         cfg_t_faw = 8'd64;
@@ -1973,6 +1974,7 @@ module tb_lh_subch;
       "ref_apply_mode": mode_ref_apply_mode();
       "ref_apply_balance": mode_ref_apply_balance();
       "temp_rate_skew": mode_temp_rate_skew();
+      "ref_edge": mode_ref_edge();
       "seq_bw": mode_seq_bw();
       "rand_bw": mode_rand_bw();
       "wm_exit": mode_wm_exit();

@@ -250,7 +250,8 @@
   endtask
 
   // Idle block in same-bank mode at POSTPONE 2 and PULLIN 1, with applies of T_RCD alone. With
-  // +refi4, T_REFI2 is four times T_RFCSB and each apply follows a REFSB of index 1 of rank 0. With
+  // +refi4, T_REFI2 is the shortest that the interval rule allows (4 T_RFCSB + T_CLOSE) and each
+  // apply follows a REFSB of index 1 of rank 0. With
   // +chain, at the reset T_REFI2, each apply follows a REFSB of index 2, one set after another.
   task automatic mode_ref_apply_rcd();
     bit one_after_another;
@@ -263,7 +264,7 @@
     one_after_another = $test$plusargs("chain");
     rounds = one_after_another ? 24 : 8;
     index = one_after_another ? 2 : 1;
-    if (!one_after_another) cfg_t_refi2 = 16'(4 * int'(cfg_t_rfcsb));
+    if (!one_after_another) cfg_t_refi2 = 16'(4 * int'(cfg_t_rfcsb) + close_cycles());
     ref_apply(1'b1, 1'b1, 2, 1);
     tick(3000);
 
@@ -490,4 +491,93 @@
     rate_step(1, 2, "rate 1 to 2");
     rate_step(2, 1, "rate 2 to 1");
     rate_step(1, 2, "rate 1 to 2 again");
+  endtask
+
+  // Refresh at the legal edge of the interval rule, at POSTPONE 1 and PULLIN 1, under row misses
+  // with many writes from every port. The block's power timing is fixed at T_PD 3, T_XP 3 and
+  // T_CPDED 2. +refab gives REFAB with T_REFI = T_RFC1 + T_CLOSE, and otherwise same-bank refresh
+  // with T_REFI2 = 4 T_RFCSB + T_CLOSE. The device model takes the programmed refresh times.
+  function automatic int close_cycles();
+    int row_close;
+    row_close = int'(cfg_t_ras);
+    if (int'(cfg_t_wr) > row_close) row_close = int'(cfg_t_wr);
+    if (int'(cfg_t_rtp) > row_close) row_close = int'(cfg_t_rtp);
+    return 3 + 3 + row_close + int'(cfg_t_rp) + 16;
+  endfunction
+
+  task automatic config_ref_edge();
+    bit refab;
+    refab = $test$plusargs("refab");
+    cfg_t_ras = 8'd40;
+    cfg_t_rc = 8'd50;
+    cfg_t_rp = 8'd8;
+    cfg_t_wr = 8'd24;
+    cfg_t_rfcsb = 10'd16;
+    cfg_t_rfc1 = refab ? 10'd100 : 10'd48;
+    dram.set_timing(T_RFCSB, 8 * int'(cfg_t_rfcsb));
+    dram.set_timing(T_RFC1, 8 * int'(cfg_t_rfc1));
+    if (refab) config_refresh(0, 0, 1, 1, int'(cfg_t_rfc1) + close_cycles(), 624, 0);
+    else config_refresh(1, 1, 1, 1, 128, 4 * int'(cfg_t_rfcsb) + close_cycles(), 0);
+    $display("ref_edge: %s, T_CLOSE %0d, T_REFI %0d, T_REFI2 %0d", refab ? "REFAB" : "same-bank sets",
+             close_cycles(), cfg_t_refi, cfg_t_refi2);
+  endtask
+
+  task automatic edge_port(int port, int count);
+    for (int i = 0; i < count; i++) begin
+      addr_t a;
+      wait_room(port, 24);
+      a = make_addr($urandom_range(RANKS - 1), $urandom_range(BGS - 1), $urandom_range(3),
+                    $urandom_range(63), $urandom_range(127));
+      if ($urandom_range(1) == 0) void'(add_write(port, a, random_class(), 1'b0, random_line(), '1));
+      else void'(add_read(port, a, random_class()));
+    end
+  endtask
+
+  // longest time from a rank turning urgent to the command that completes its refresh
+  longint urgent_from[RANKS];
+  longint urgent_longest;
+
+  always @(posedge clk) begin
+    if (rst_n && running)
+      for (int r = 0; r < RANKS; r++) begin
+        int op;
+        bit done;
+        op = int'(m_phy_cmd0[`LH_C_OP+:4]);
+        done = int'(m_phy_cmd0[`LH_C_RANK]) == r &&
+            (op == int'(`LH_OP_REFAB) || (op == int'(`LH_OP_REFSB) && m_phy_cmd0[`LH_C_BANK+:2] == 2'd3));
+        if (done && urgent_from[r] >= 0) begin
+          if (ref_cycle - urgent_from[r] > urgent_longest) urgent_longest = ref_cycle - urgent_from[r];
+          urgent_from[r] = -1;
+        end
+        if (dut.u_ref.ref_urgent[r] && urgent_from[r] < 0 && !done) urgent_from[r] = ref_cycle;
+        if (!dut.u_ref.ref_urgent[r]) urgent_from[r] = -1;
+      end
+  end
+
+  task automatic mode_ref_edge();
+    foreach (urgent_from[r]) urgent_from[r] = -1;
+    urgent_longest = 0;
+    tick(3000);
+    bounds_what = "ref_edge traffic";
+    bounds_worst = -64;
+    bounds_watch = 1'b1;
+    ports_done = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      fork
+        automatic int port = p;
+        begin
+          edge_port(port, 600);
+          ports_done++;
+        end
+      join_none
+    end
+    while (ports_done < PORTS) tick();
+    drain("ref_edge", 40000);
+    bounds_watch = 1'b0;
+    for (int r = 0; r < RANKS; r++) check_set_order(r, "ref_edge");
+    $display("ref_edge: longest time from urgency to a completed refresh %0d cycles, interval %0d",
+             urgent_longest, cfg_ref_fgr ? cfg_t_refi2 : cfg_t_refi);
+    $display("ref_edge: largest balance %0d, POSTPONE %0d, %0d REFAB and %0d REFSB on rank 0", bounds_worst,
+             cfg_ref_postpone, count_after(0, int'(`LH_OP_REFAB), -1, 0),
+             count_after(0, int'(`LH_OP_REFSB), -1, 0));
   endtask
