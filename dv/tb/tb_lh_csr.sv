@@ -114,6 +114,7 @@ module tb_lh_csr;
   logic [31:0] reg_reset[int];
   logic [31:0] reg_mask[int];
   int timing_names[$];
+  string power_names[3] = '{"T_PD", "T_XP", "T_CPDED"};
 
   // expected register contents and active copies
   logic [31:0] mirror[int];
@@ -415,6 +416,35 @@ module tb_lh_csr;
     return kind == "rw" || kind == "lrw" || kind == "map" || kind == "timing";
   endfunction
 
+  function automatic int max_of(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // cycles that a refresh interval keeps for closing a bank, with the power timing in force
+  function automatic int timing_close(int t_ras, int t_wr, int t_rtp, int t_rp);
+    int t_pd = int'(mirror[off("T_PD")] & 32'hff);
+    int t_xp = int'(mirror[off("T_XP")] & 32'hff);
+    int t_cpded = int'(mirror[off("T_CPDED")] & 32'hff);
+    return max_of(t_pd, t_cpded) + t_xp + max_of(t_ras, max_of(t_wr, t_rtp)) + t_rp + 16;
+  endfunction
+
+  // shortest interval of the refresh mode that an apply takes
+  function automatic int interval_needed(logic fgr, logic sb_en, int t_rfc1, int t_rfcsb, int t_ras, int t_wr,
+                                         int t_rtp, int t_rp);
+    int close = timing_close(t_ras, t_wr, t_rtp, t_rp);
+    return fgr && sb_en ? 4 * t_rfcsb + close : t_rfc1 + close;
+  endfunction
+
+  function automatic int shadow_value(string name);
+    return int'(mirror[off(name)] & reg_mask[off(name)]);
+  endfunction
+
+  function automatic int shadow_interval_needed();
+    logic [31:0] ref_ctrl = mirror[off("REF_CTRL")];
+    return interval_needed(ref_ctrl[0], ref_ctrl[1], shadow_value("T_RFC1"), shadow_value("T_RFCSB"),
+                           shadow_value("T_RAS"), shadow_value("T_WR"), shadow_value("T_RTP"), shadow_value("T_RP"));
+  endfunction
+
   function automatic logic timing_valid();
     logic [31:0] lat = mirror[off("LAT")];
     logic [31:0] ref_ctrl = mirror[off("REF_CTRL")];
@@ -430,8 +460,7 @@ module tb_lh_csr;
     if (lat[13:8] < 4 || lat[13:8] > 16) return 1'b0;
     if (ref_ctrl[7:4] < 1 || ref_ctrl[7:4] > limit) return 1'b0;
     if (ref_ctrl[11:8] < 1 || ref_ctrl[11:8] > limit) return 1'b0;
-    if (fgr && sb_en && (mirror[off("T_REFI2")] & 32'hffff) < 4 * (mirror[off("T_RFCSB")] & 32'h3ff))
-      return 1'b0;
+    if (shadow_value(fgr ? "T_REFI2" : "T_REFI") < shadow_interval_needed()) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -937,18 +966,24 @@ module tb_lh_csr;
     int limit = fgr != 0 ? 8 : 4;
     int postpone = int'(rand_range(1, limit));
     int pullin = int'(rand_range(1, limit));
+    int refi = off("T_REFI");
     int refi2 = off("T_REFI2");
+    int rfc1 = off("T_RFC1");
     int rfcsb = off("T_RFCSB");
+    int interval;
+    int needed;
 
-    // a valid set first
+    // a valid set first, often at the shortest interval
     foreach (timing_names[i]) begin
       int addr = timing_names[i];
       int high = int'(reg_mask[addr]);
-      int low = addr == off("T_REFI") || addr == refi2 ? 64 : 1;
+      int low = addr == refi || addr == refi2 ? 64 : 1;
       value[addr] = rand_below(2) != 0 ? int'(rand_range(low, low + 40)) : int'(rand_range(low, high));
     end
-    if (fgr != 0 && sb_en != 0 && value[refi2] < 4 * value[rfcsb])
-      value[refi2] = 4 * value[rfcsb] + int'(rand_below(40));
+    interval = fgr != 0 ? refi2 : refi;
+    needed = interval_needed(fgr != 0, sb_en != 0, value[rfc1], value[rfcsb], value[off("T_RAS")],
+                             value[off("T_WR")], value[off("T_RTP")], value[off("T_RP")]);
+    if (value[interval] < needed) value[interval] = needed + (rand_below(4) == 0 ? 0 : int'(rand_below(40)));
 
     // then break one rule
     if (!make_valid) begin
@@ -962,11 +997,11 @@ module tb_lh_csr;
           2: postpone = rand_below(2) != 0 ? 0 : int'(rand_range(limit + 1, 15));
           3: pullin = rand_below(2) != 0 ? 0 : int'(rand_range(limit + 1, 15));
           default: begin
-            fgr = 1;
-            sb_en = 1;
-            limit = 8;
+            value[rfc1] = int'(rand_range(64, 1023));
             value[rfcsb] = int'(rand_range(17, 1023));
-            value[refi2] = int'(rand_range(64, 4 * value[rfcsb] - 1));
+            needed = interval_needed(fgr != 0, sb_en != 0, value[rfc1], value[rfcsb], value[off("T_RAS")],
+                                     value[off("T_WR")], value[off("T_RTP")], value[off("T_RP")]);
+            value[interval] = rand_below(3) == 0 ? needed - 1 : int'(rand_range(64, needed - 1));
           end
         endcase
       end
@@ -1068,11 +1103,18 @@ module tb_lh_csr;
                      int'(clear_expected)));
   endtask
 
+  // power timing of 1 to 255, which counts in the interval rule
+  task automatic write_random_power();
+    foreach (power_names[i]) write_mirrored(off(power_names[i]), rand_range(1, rand_below(2) != 0 ? 8 : 255));
+  endtask
+
   task automatic test_apply();
+    write_random_power();
     for (int n = 0; n < 16; n++) begin
       logic map = rand_below(4) != 0;
       logic timing = !map || rand_below(3) == 0;
       if (map) write_random_map(rand_below(3) != 0);
+      if (timing && rand_below(4) == 0) write_random_power();
       if (timing) write_random_timing(rand_below(3) != 0);
       if (rand_below(4) == 0) apply_already_quiescent(map, timing);
       else apply_when_quiescent(map, timing, rand_below(3) == 0);
@@ -1108,8 +1150,16 @@ module tb_lh_csr;
     apply_already_quiescent(1'b0, 1'b1);
   endtask
 
+  task automatic power_timing(int t_pd, int t_xp, int t_cpded);
+    write_mirrored(off("T_PD"), t_pd);
+    write_mirrored(off("T_XP"), t_xp);
+    write_mirrored(off("T_CPDED"), t_cpded);
+  endtask
+
   task automatic test_timing_bounds();
     string names[$];
+    int close;
+    power_timing(3, 3, 2);
     write_minimum_timing();
     apply_when_quiescent(1'b0, 1'b1, 1'b0);
     foreach (timing_names[i]) names.push_back(reg_name[timing_names[i]]);
@@ -1133,11 +1183,13 @@ module tb_lh_csr;
       apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 1, 1, 0)});
     end
 
-    // four same-bank refreshes per interval, only with same-bank refresh on
-    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{16, 64});
-    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{17, 64});
-    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{1023, 4092});
-    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{1023, 4091});
+    // four same-bank refreshes and the close of a bank per interval, at the minimum interval and
+    // at the longest T_RFCSB, only with same-bank refresh on
+    close = timing_close(1, 1, 1, 1);
+    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{(64 - close) / 4, 64});
+    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{(64 - close) / 4 + 1, 64});
+    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{1023, 4092 + close});
+    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{1023, 4091 + close});
     apply_timing_case('{"T_RFCSB", "T_REFI2", "REF_CTRL"}, '{1023, 64, lh_csr_pack_ref_ctrl(1, 0, 1, 1)});
     apply_timing_case('{"T_RFCSB", "T_REFI2", "REF_CTRL"}, '{1023, 64, lh_csr_pack_ref_ctrl(0, 1, 1, 1)});
     write_minimum_timing();
@@ -1145,11 +1197,94 @@ module tb_lh_csr;
 
     // maximum delays and latencies with the shortest intervals that allow them
     foreach (timing_names[i]) write_mirrored(timing_names[i], reg_mask[timing_names[i]]);
-    write_mirrored(off("T_REFI"), 64);
-    write_mirrored(off("T_REFI2"), 4 * reg_mask[off("T_RFCSB")]);
     write_mirrored(off("LAT"), lh_csr_pack_lat(63, 16));
     write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, 1, 8, 8));
+    write_mirrored(off("T_REFI"), 64);
+    write_mirrored(off("T_REFI2"), shadow_interval_needed());
     apply_when_quiescent(1'b0, 1'b1, 1'b0);
+  endtask
+
+  // one timing apply whose outcome the rule must give as expected
+  task automatic apply_expecting(logic expected, string what);
+    if (timing_valid() !== expected)
+      $fatal(1, "testbench timing rule gives %0d for %s, expected %0d", timing_valid(), what, expected);
+    apply_already_quiescent(1'b0, 1'b1);
+  endtask
+
+  // the reset set in one refresh mode with its interval at the rule and one below it
+  task automatic interval_edge(int fgr, int sb_en, string what);
+    string interval = fgr != 0 ? "T_REFI2" : "T_REFI";
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(fgr, sb_en, 2, 2));
+    write_mirrored(off(interval), shadow_interval_needed());
+    apply_expecting(1'b1, $sformatf("%s at %0d", what, shadow_interval_needed()));
+    write_mirrored(off(interval), shadow_interval_needed() - 1);
+    apply_expecting(1'b0, $sformatf("%s at %0d", what, shadow_interval_needed() - 1));
+    write_mirrored(off(interval), shadow_interval_needed());
+  endtask
+
+  // an apply that waits for quiescence while a power timing register is written
+  task automatic apply_with_power_write(string name, int value, logic expected);
+    int clears_before = rh_clears;
+    quiescent = 1'b0;
+    write_mirrored(off("APPLY"), field("LH_APPLY_TIMING"));
+    mirror_pending_timing = 1'b1;
+    settle();
+    write_mirrored(off(name), value);
+    repeat (2) @(negedge clk);
+    if (timing_valid() !== expected)
+      $fatal(1, "testbench timing rule gives %0d after %s = %0d, expected %0d", timing_valid(), name, value, expected);
+    quiescent = 1'b1;
+    check_active("quiescent cycle");
+    @(negedge clk);
+    check_active("apply cycle", 1'b0);
+    @(negedge clk);
+    take_apply(1'b0, 1'b1);
+    check_active("cycle after apply");
+    settle();
+    check_active("after apply with a power write");
+    check_all_regs("after apply with a power write");
+    check_clears(clears_before, "apply with a power write");
+  endtask
+
+  // the interval rule of each refresh mode at its edge, with each term of T_CLOSE the larger one
+  task automatic test_interval_rule();
+    foreach (timing_names[i]) write_mirrored(timing_names[i], reg_reset[timing_names[i]]);
+    write_mirrored(off("LAT"), reg_reset[off("LAT")]);
+
+    power_timing(5, 4, 7);
+    write_mirrored(off("T_RAS"), 40);
+    write_mirrored(off("T_RP"), 8);
+    write_mirrored(off("T_WR"), 24);
+    write_mirrored(off("T_RFC1"), 100);
+    interval_edge(0, 0, "normal mode, T_RAS and T_CPDED the larger");
+
+    power_timing(9, 2, 7);
+    write_mirrored(off("T_WR"), 60);
+    interval_edge(1, 0, "fine granularity, T_WR and T_PD the larger");
+
+    power_timing(6, 6, 6);
+    write_mirrored(off("T_RTP"), 70);
+    write_mirrored(off("T_RFCSB"), 16);
+    interval_edge(1, 1, "same-bank refresh, T_RTP the larger");
+    write_mirrored(off("T_RTP"), reg_reset[off("T_RTP")]);
+    write_mirrored(off("T_WR"), reg_reset[off("T_WR")]);
+    interval_edge(1, 1, "same-bank refresh, T_RAS the larger");
+
+    // power timing written before the apply: the larger of T_PD and T_CPDED counts, and T_XP
+    write_mirrored(off("T_REFI2"), shadow_interval_needed());
+    write_mirrored(off("T_CPDED"), 3);
+    apply_expecting(1'b1, "T_CPDED raised below T_PD");
+    write_mirrored(off("T_PD"), 7);
+    apply_expecting(1'b0, "T_PD raised by one");
+    write_mirrored(off("T_PD"), 6);
+    write_mirrored(off("T_XP"), 5);
+    apply_expecting(1'b1, "T_XP lowered by one with the interval unchanged");
+
+    // and while the apply waits for quiescence, which is the cycle of the check that counts
+    apply_with_power_write("T_XP", 7, 1'b0);
+    write_mirrored(off("T_REFI2"), shadow_interval_needed() - 1);
+    apply_with_power_write("T_XP", 6, 1'b1);
+    power_timing(3, 3, 2);
   endtask
 
   task automatic test_lock();
@@ -1235,6 +1370,7 @@ module tb_lh_csr;
     test_ras_events();
     test_apply();
     test_timing_bounds();
+    test_interval_rule();
     test_random();
     test_lock();
 
