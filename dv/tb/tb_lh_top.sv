@@ -318,6 +318,31 @@ module tb_lh_top;
     endcase
   endfunction
 
+  // power timing registers as written, in force from their access cycle
+  localparam int REG_T_PD = 'h290;
+  localparam int REG_T_XP = 'h294;
+  localparam int REG_T_CPDED = 'h298;
+  int power_timing[REG_T_PD/4:REG_T_CPDED/4];
+
+  function automatic int max_of(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // cycles that a refresh interval keeps for closing a bank, from the shadows and the power timing
+  function automatic int timing_close();
+    return max_of(power_timing[REG_T_PD/4], power_timing[REG_T_CPDED/4]) + power_timing[REG_T_XP/4] +
+        max_of(timing_shadow[`LH_REG_T_RAS/4], max_of(timing_shadow[`LH_REG_T_WR/4], timing_shadow[`LH_REG_T_RTP/4])) +
+        timing_shadow[`LH_REG_T_RP/4] + 16;
+  endfunction
+
+  // shortest refresh interval that the shadows allow in their refresh mode
+  function automatic int interval_needed();
+    int ref_ctrl;
+    ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
+    if (ref_ctrl[0] && ref_ctrl[1]) return 4 * timing_shadow[`LH_REG_T_RFCSB/4] + timing_close();
+    return timing_shadow[`LH_REG_T_RFC1/4] + timing_close();
+  endfunction
+
   // the validity rule of the Apply section
   function automatic bit timing_shadow_valid();
     int ref_ctrl;
@@ -332,8 +357,7 @@ module tb_lh_top;
     if (timing_shadow[`LH_REG_T_REFI/4] < 64 || timing_shadow[`LH_REG_T_REFI2/4] < 64) return 1'b0;
     limit = ref_ctrl[0] ? 8 : 4;
     if (ref_ctrl[7:4] < 1 || ref_ctrl[7:4] > limit || ref_ctrl[11:8] < 1 || ref_ctrl[11:8] > limit) return 1'b0;
-    if (ref_ctrl[0] && ref_ctrl[1] && timing_shadow[`LH_REG_T_REFI2/4] < 4 * timing_shadow[`LH_REG_T_RFCSB/4])
-      return 1'b0;
+    if (timing_shadow[ref_ctrl[0] ? `LH_REG_T_REFI2/4 : `LH_REG_T_REFI/4] < interval_needed()) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -341,11 +365,14 @@ module tb_lh_top;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int w = TIMING_FIRST; w <= TIMING_LAST; w++) timing_shadow[w] = timing_reset_value(w);
+      power_timing = '{3, 3, 2};
     end else if (s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr) begin
       int word;
       word = int'(s_apb_paddr) / 4;
       if (s_apb_pwrite && word >= TIMING_FIRST && word <= TIMING_LAST)
         timing_shadow[word] = s_apb_pwdata & timing_field_mask(word);
+      if (s_apb_pwrite && word >= REG_T_PD / 4 && word <= REG_T_CPDED / 4)
+        power_timing[word] = s_apb_pwdata & 'hff;
       if (s_apb_pwrite && s_apb_paddr == `LH_APB_ADDR_W'(`LH_REG_APPLY) && s_apb_pwdata[1] && timing_shadow_valid())
         models_timing_apply(cycle - 1);
       if (!s_apb_pwrite && s_apb_paddr == `LH_APB_ADDR_W'(`LH_REG_STATUS)) begin

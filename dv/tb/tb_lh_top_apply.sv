@@ -543,8 +543,8 @@
     task automatic run_ref_apply_balance();
       bit done;
       latency_check_on = 1'b1;
-      // intervals barely longer than a set of four REFSB, so that traffic leaves refreshes owed
-      apb_set(`LH_REG_T_REFI2, 200);
+      // the shortest same-bank interval that an apply takes, so that traffic leaves refreshes owed
+      apb_set(`LH_REG_T_REFI2, interval_needed());
       apply_under_traffic(1, 1, 8, 2);
       for (int round = 0; round < 3; round++) begin
         traffic_until_owed(6, 30000);

@@ -62,9 +62,9 @@
       end
     endtask
 
-    // T_REFI2 at four times T_RFCSB, so each interval has room for one set only
+    // the shortest same-bank interval that an apply takes, room for one set and the close of a bank
     task automatic run_ref_set_short();
-      program_refresh(ref_ctrl(1, 1, 2, 1), 4 * T_RFCSB_RESET);
+      program_refresh(ref_ctrl(1, 1, 2, 1), interval_needed());
       repeat (3000) @(negedge clk);
       applies_keeping_sets("ref_set_short", 1, 8, 300);
       repeat (2000) @(negedge clk);
