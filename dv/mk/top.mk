@@ -38,10 +38,14 @@ $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_a
 
 TOP_APPLY_MODES := livelock_idle livelock_timing wl_apply ref_apply_mode temp_rate_skew
 
-# same-bank sets across timing applies: T_REFI2 at four times T_RFCSB, applies one set apart, and
-# applies out of same-bank refresh, all behind a REFSB
+# same-bank sets across timing applies: the shortest same-bank T_REFI2 that an apply takes, applies
+# one set apart, and applies out of same-bank refresh, all behind a REFSB
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_refset.sv
 TOP_APPLY_MODES += ref_set_short ref_set_reset ref_set_leave
+
+# intervals one below the apply rule, refused, and at it, idle and under traffic
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_refbound.sv
+TOP_APPLY_MODES += ref_bound_ab ref_bound_sb
 
 $(foreach m,$(TOP_APPLY_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 

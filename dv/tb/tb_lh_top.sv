@@ -885,6 +885,7 @@ module tb_lh_top;
 `include "tb_lh_top_benign.sv"
 `include "tb_lh_top_apply.sv"
 `include "tb_lh_top_refset.sv"
+`include "tb_lh_top_refbound.sv"
 
   // random traffic, also the lead-in of the reset and idle modes
   task automatic run_random(int bursts);
@@ -974,6 +975,7 @@ module tb_lh_top;
     benign_modes benign;
     apply_modes apply;
     refset_modes refset;
+    refbound_modes refbound;
 `ifndef LH_GATE
     rh_modes rh;
     rh_fault_modes rh_fault;
@@ -1012,6 +1014,7 @@ module tb_lh_top;
     benign = new();
     apply = new();
     refset = new();
+    refbound = new();
 `ifndef LH_GATE
     rh = new();
     rh_fault = new();
@@ -1105,6 +1108,8 @@ module tb_lh_top;
       "ref_set_short": refset.run_ref_set_short();
       "ref_set_reset": refset.run_ref_set_reset();
       "ref_set_leave": refset.run_ref_set_leave();
+      "ref_bound_ab": refbound.run_ref_bound_ab();
+      "ref_bound_sb": refbound.run_ref_bound_sb();
 `ifndef LH_GATE
       "pm_idle": idle.run_pm_idle();
 `endif
