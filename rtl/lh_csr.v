@@ -145,6 +145,18 @@ module lh_csr (
   localparam T8_WR = 13;
   localparam T8_RANK = 14;
 
+  function [7:0] max8;
+    input [7:0] a;
+    input [7:0] b;
+    max8 = (a > b) ? a : b;
+  endfunction
+
+  function [9:0] max10;
+    input [9:0] a;
+    input [9:0] b;
+    max10 = (a > b) ? a : b;
+  endfunction
+
   // timing reset values, the test configuration
   localparam [TM_W-1:0] TM_RESET = {
     6'd8,  // wl
@@ -286,6 +298,7 @@ module lh_csr (
   wire                      ref_bounds_valid;
   wire                      ref_interval_fits;
   wire [               8:0] power_exit_next;
+  wire [               9:0] t_xs_next;
 
   reg                       map_pending_reg;
   reg                       map_apply_reg;
@@ -469,7 +482,8 @@ module lh_csr (
       .cfg_t_csl(cfg_t_csl),
       .cfg_t_xs(cfg_t_xs),
       .cfg_t_xs_dll(cfg_t_xs_dll),
-      .power_exit_next(power_exit_next)
+      .power_exit_next(power_exit_next),
+      .t_xs_next(t_xs_next)
   );
 
   // address decode and read data
@@ -712,16 +726,12 @@ module lh_csr (
       && (|timing_shadow_next[TM_PULLIN+:4])
       && (timing_shadow_next[TM_PULLIN+:4] <= ref_bound_max);
 
-  // an interval must hold one refresh and the close of a bank
-  // The sum is registered a cycle ahead of the check, from the shadow as it stands after a write
-  // in its setup or access phase, because a write whose access cycle is the check cycle is taken
-  // by the apply. APB keeps the address and data stable from setup to access.
+  // an interval must hold one refresh and the close of the rank's banks
+  // The sums are registered a cycle ahead of the check, from the shadow as it stands after a
+  // write in its setup or access phase, because a write whose access cycle is the check cycle is
+  // taken by the apply. APB keeps the address and data stable from setup to access.
   wire write_ahead = s_apb_psel && s_apb_pwrite && !apb_ready_reg && !write_error && (&s_apb_pstrb);
   reg [TM_W-1:0] timing_ahead;
-  reg [7:0] row_close_ahead;
-  reg [11:0] refresh_ahead;
-  reg [15:0] ref_need_reg;
-  reg [15:0] ref_interval_reg;
 
   always @(*) begin
     timing_ahead = timing_shadow_reg;
@@ -744,30 +754,54 @@ module lh_csr (
       timing_ahead[TM_FGR] = s_apb_pwdata[0];
       timing_ahead[TM_SB_EN] = s_apb_pwdata[1];
     end
-
-    row_close_ahead = timing_ahead[TM_T8+T8_RAS*8+:8];
-    if (timing_ahead[TM_T8+T8_WR*8+:8] > row_close_ahead) begin
-      row_close_ahead = timing_ahead[TM_T8+T8_WR*8+:8];
-    end
-    if (timing_ahead[TM_T8+T8_RTP*8+:8] > row_close_ahead) begin
-      row_close_ahead = timing_ahead[TM_T8+T8_RTP*8+:8];
-    end
-    refresh_ahead = (timing_ahead[TM_FGR] && timing_ahead[TM_SB_EN]) ?
-        {timing_ahead[TM_RFCSB+:10], 2'b00} : {2'b00, timing_ahead[TM_RFC1+:10]};
   end
+
+  // terms of the rule, each the larger of its active and new value
+  wire [7:0] ras_max = max8(timing_ahead[TM_T8+T8_RAS*8+:8], timing_active_reg[TM_T8+T8_RAS*8+:8]);
+  wire [7:0] wr_max = max8(timing_ahead[TM_T8+T8_WR*8+:8], timing_active_reg[TM_T8+T8_WR*8+:8]);
+  wire [7:0] rtp_max = max8(timing_ahead[TM_T8+T8_RTP*8+:8], timing_active_reg[TM_T8+T8_RTP*8+:8]);
+  wire [7:0] rp_max = max8(timing_ahead[TM_T8+T8_RP*8+:8], timing_active_reg[TM_T8+T8_RP*8+:8]);
+  wire [9:0] rfc1_max = max10(timing_ahead[TM_RFC1+:10], timing_active_reg[TM_RFC1+:10]);
+  wire [9:0] rfcsb_max = max10(timing_ahead[TM_RFCSB+:10], timing_active_reg[TM_RFCSB+:10]);
+  wire sb_new = timing_ahead[TM_FGR] && timing_ahead[TM_SB_EN];
+  wire sb_active = timing_active_reg[TM_FGR] && timing_active_reg[TM_SB_EN];
+
+  // refresh time of the new mode, and of a set that an apply entering same-bank refresh starts
+  // after the last REFAB
+  wire [7:0] row_close = max8(max8(ras_max, wr_max), rtp_max);
+  wire [9:0] set_first = sb_active ? rfcsb_max : max10(rfc1_max, rfcsb_max);
+  wire [11:0] set_time = {2'b00, set_first} + {1'b0, rfcsb_max, 1'b0} + {2'b00, rfcsb_max};
+  wire [11:0] refresh_time = sb_new ? set_time : {2'b00, rfc1_max};
+  wire [15:0] close_time = {8'd0, row_close} + {8'd0, rp_max} + {7'd0, power_exit_next} + 16'd16;
+
+  reg [15:0] ref_need_reg;
+  reg [15:0] set_kept_need_reg;
+  reg [15:0] self_refresh_need_reg;
+  reg [15:0] ref_interval_reg;
+  reg [15:0] refi2_new_reg;
+  reg sb_active_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ref_need_reg <= 16'd0;
+      set_kept_need_reg <= 16'd0;
+      self_refresh_need_reg <= 16'd0;
       ref_interval_reg <= 16'd0;
+      refi2_new_reg <= 16'd0;
+      sb_active_reg <= 1'b0;
     end else begin
-      ref_need_reg <= {4'd0, refresh_ahead} + {8'd0, row_close_ahead} +
-          {8'd0, timing_ahead[TM_T8+T8_RP*8+:8]} + {7'd0, power_exit_next} + 16'd16;
+      ref_need_reg <= {4'd0, refresh_time} + close_time;
+      set_kept_need_reg <= {4'd0, rfcsb_max, 2'b00} + close_time;
+      self_refresh_need_reg <= {6'd0, t_xs_next} + 16'd16;
       ref_interval_reg <= timing_ahead[TM_FGR] ? timing_ahead[TM_REFI2+:16] : timing_ahead[TM_REFI+:16];
+      refi2_new_reg <= timing_ahead[TM_REFI2+:16];
+      sb_active_reg <= sb_active && !sb_new;
     end
   end
 
-  assign ref_interval_fits = ref_interval_reg >= ref_need_reg;
+  // an apply that leaves same-bank refresh completes a set in progress at the new T_REFI2
+  assign ref_interval_fits = (ref_interval_reg >= ref_need_reg) && (ref_interval_reg >= self_refresh_need_reg) &&
+      (!sb_active_reg || (refi2_new_reg >= set_kept_need_reg));
 
   // apply: pending until quiescent is seen, then check and copy in the next cycle
   assign map_start = map_pending_reg && quiescent;

@@ -27,7 +27,8 @@ module lh_csr_pm #(
     output wire [               7:0] cfg_t_csl,
     output wire [               9:0] cfg_t_xs,
     output wire [              11:0] cfg_t_xs_dll,
-    output wire [               8:0] power_exit_next
+    output wire [               8:0] power_exit_next,
+    output wire [               9:0] t_xs_next
 );
 
   // offsets of the power group
@@ -231,10 +232,12 @@ module lh_csr_pm #(
   assign cfg_sr_en = sr_en_reg;
   assign cfg_pd_idle = pd_idle_reg;
   assign cfg_sr_idle = sr_idle_reg;
-  // power-down exit time in force in the next cycle
+  // power-down and self-refresh exit times in force in the next cycle
   wire [7:0] t_pd_next = (reg_write && reg_addr == REG_T_PD) ? reg_wdata[7:0] : t_pd_reg;
   wire [7:0] t_xp_next = (reg_write && reg_addr == REG_T_XP) ? reg_wdata[7:0] : t_xp_reg;
   wire [7:0] t_cpded_next = (reg_write && reg_addr == REG_T_CPDED) ? reg_wdata[7:0] : t_cpded_reg;
+
+  assign t_xs_next = (reg_write && reg_addr == REG_T_XS) ? reg_wdata[9:0] : t_xs_reg;
 
   assign power_exit_next = ((t_pd_next > t_cpded_next) ? {1'b0, t_pd_next} : {1'b0, t_cpded_next}) +
       {1'b0, t_xp_next};

@@ -66,6 +66,7 @@ module lh_csr_chk (
     input logic [               7:0] cfg_t_pd,
     input logic [               7:0] cfg_t_xp,
     input logic [               7:0] cfg_t_cpded,
+    input logic [               9:0] cfg_t_xs,
     input logic                      cfg_timing_epoch,
     input logic [             193:0] timing_shadow_next,
     input logic                      ref_interval_fits
@@ -99,6 +100,8 @@ module lh_csr_chk (
   logic         epoch_prev;
   logic [ 15:0] power_exit;
   logic [ 15:0] power_exit_prev;
+  logic [193:0] timing_active_prev;
+  logic [  9:0] t_xs_prev;
 
   // start after the first reset, and look back only across cycles out of reset
   always_ff @(posedge clk) begin
@@ -113,6 +116,8 @@ module lh_csr_chk (
     timing_refused_prev <= timing_refused_reg;
     epoch_prev <= cfg_timing_epoch;
     power_exit_prev <= power_exit;
+    timing_active_prev <= timing_active;
+    t_xs_prev <= cfg_t_xs;
   end
 
   assign checking = rst_n && seen_reset;
@@ -181,18 +186,31 @@ module lh_csr_chk (
     end
   end
 
-  // interval rule on a timing record, with the power exit time given
+  // interval rule of a new timing record against the active one, with the power exit times given
   function automatic logic [15:0] interval_of(logic [193:0] tm);
     return tm[172] ? tm[156+:16] : tm[140+:16];
   endfunction
 
-  function automatic logic [15:0] need_of(logic [193:0] tm, logic [15:0] power_exit);
-    logic [15:0] row_close;
-    row_close = 16'(tm[2*8+:8]);
-    if (16'(tm[13*8+:8]) > row_close) row_close = 16'(tm[13*8+:8]);
-    if (16'(tm[12*8+:8]) > row_close) row_close = 16'(tm[12*8+:8]);
-    need_of = power_exit + row_close + 16'(tm[1*8+:8]) + 16'd16;
-    need_of += (tm[172] && tm[173]) ? 16'(tm[130+:10]) * 16'd4 : 16'(tm[120+:10]);
+  function automatic logic [15:0] larger(logic [15:0] a, logic [15:0] b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic logic interval_fits(logic [193:0] tm, logic [193:0] old, logic [15:0] power_exit,
+                                          logic [15:0] t_xs);
+    logic [15:0] close, rfc1, rfcsb, refresh;
+    logic sb_new, sb_old;
+    close = larger(larger(16'(tm[2*8+:8]), 16'(old[2*8+:8])), larger(16'(tm[13*8+:8]), 16'(old[13*8+:8])));
+    close = larger(close, larger(16'(tm[12*8+:8]), 16'(old[12*8+:8])));
+    close += larger(16'(tm[1*8+:8]), 16'(old[1*8+:8])) + power_exit + 16'd16;
+    rfc1 = larger(16'(tm[120+:10]), 16'(old[120+:10]));
+    rfcsb = larger(16'(tm[130+:10]), 16'(old[130+:10]));
+    sb_new = tm[172] && tm[173];
+    sb_old = old[172] && old[173];
+    if (!sb_new) refresh = rfc1;
+    else if (sb_old) refresh = 16'd4 * rfcsb;
+    else refresh = larger(rfc1, rfcsb) + 16'd3 * rfcsb;
+    interval_fits = interval_of(tm) >= refresh + close && interval_of(tm) >= t_xs + 16'd16;
+    if (sb_old && !sb_new) interval_fits &= tm[156+:16] >= 16'd4 * rfcsb + close;
   endfunction
 
   assign power_exit = 16'(cfg_t_pd > cfg_t_cpded ? cfg_t_pd : cfg_t_cpded) + 16'(cfg_t_xp);
@@ -261,10 +279,11 @@ module lh_csr_chk (
   assert property (@(posedge clk) disable iff (!checking) active_timing_valid);
   a_copy_interval_fits :
   assert property (@(posedge clk) disable iff (!past_ok)
-                   cfg_timing_epoch != epoch_prev |-> interval_of(timing_active) >= need_of(timing_active, power_exit_prev));
+                   cfg_timing_epoch != epoch_prev |->
+                   interval_fits(timing_active, timing_active_prev, power_exit_prev, 16'(t_xs_prev)));
   a_check_interval_fits :
   assert property (@(posedge clk) disable iff (!past_ok) timing_apply_reg |->
-                   ref_interval_fits == (interval_of(timing_shadow_next) >= need_of(timing_shadow_next, power_exit)));
+                   ref_interval_fits == interval_fits(timing_shadow_next, timing_active, power_exit, 16'(cfg_t_xs)));
   a_pending_blocks :
   assert property (@(posedge clk) disable iff (!checking)
                    map_pending_reg || map_apply_reg || timing_pending_reg || timing_apply_reg
