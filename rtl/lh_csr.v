@@ -727,7 +727,7 @@ module lh_csr (
       && (timing_shadow_next[TM_PULLIN+:4] <= ref_bound_max);
 
   // an interval must hold one refresh and the close of the rank's banks
-  // The sums are registered a cycle ahead of the check, from the shadow as it stands after a
+  // The terms are registered a cycle ahead of the check, from the shadow as it stands after a
   // write in its setup or access phase, because a write whose access cycle is the check cycle is
   // taken by the apply. APB keeps the address and data stable from setup to access.
   wire write_ahead = s_apb_psel && s_apb_pwrite && !apb_ready_reg && !write_error && (&s_apb_pstrb);
@@ -756,52 +756,68 @@ module lh_csr (
     end
   end
 
-  // terms of the rule, each the larger of its active and new value
-  wire [7:0] ras_max = max8(timing_ahead[TM_T8+T8_RAS*8+:8], timing_active_reg[TM_T8+T8_RAS*8+:8]);
-  wire [7:0] wr_max = max8(timing_ahead[TM_T8+T8_WR*8+:8], timing_active_reg[TM_T8+T8_WR*8+:8]);
-  wire [7:0] rtp_max = max8(timing_ahead[TM_T8+T8_RTP*8+:8], timing_active_reg[TM_T8+T8_RTP*8+:8]);
-  wire [7:0] rp_max = max8(timing_ahead[TM_T8+T8_RP*8+:8], timing_active_reg[TM_T8+T8_RP*8+:8]);
-  wire [9:0] rfc1_max = max10(timing_ahead[TM_RFC1+:10], timing_active_reg[TM_RFC1+:10]);
-  wire [9:0] rfcsb_max = max10(timing_ahead[TM_RFCSB+:10], timing_active_reg[TM_RFCSB+:10]);
-  wire sb_new = timing_ahead[TM_FGR] && timing_ahead[TM_SB_EN];
-  wire sb_active = timing_active_reg[TM_FGR] && timing_active_reg[TM_SB_EN];
-
-  // refresh time of the new mode, and of a set that an apply entering same-bank refresh starts
-  // after the last REFAB
-  wire [7:0] row_close = max8(max8(ras_max, wr_max), rtp_max);
-  wire [9:0] set_first = sb_active ? rfcsb_max : max10(rfc1_max, rfcsb_max);
-  wire [11:0] set_time = {2'b00, set_first} + {1'b0, rfcsb_max, 1'b0} + {2'b00, rfcsb_max};
-  wire [11:0] refresh_time = sb_new ? set_time : {2'b00, rfc1_max};
-  wire [15:0] close_time = {8'd0, row_close} + {8'd0, rp_max} + {7'd0, power_exit_next} + 16'd16;
-
-  reg [15:0] ref_need_reg;
-  reg [15:0] set_kept_need_reg;
-  reg [15:0] self_refresh_need_reg;
-  reg [15:0] ref_interval_reg;
+  // terms of the rule, each the larger of its active and new value, registered a cycle ahead
+  reg [7:0] ras_max_reg;
+  reg [7:0] wr_max_reg;
+  reg [7:0] rtp_max_reg;
+  reg [7:0] rp_max_reg;
+  reg [9:0] rfc1_max_reg;
+  reg [9:0] rfcsb_max_reg;
+  reg [15:0] refi_new_reg;
   reg [15:0] refi2_new_reg;
+  reg fgr_new_reg;
+  reg sb_new_reg;
   reg sb_active_reg;
+  reg [8:0] power_exit_reg;
+  reg [9:0] t_xs_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ref_need_reg <= 16'd0;
-      set_kept_need_reg <= 16'd0;
-      self_refresh_need_reg <= 16'd0;
-      ref_interval_reg <= 16'd0;
+      ras_max_reg <= 8'd0;
+      wr_max_reg <= 8'd0;
+      rtp_max_reg <= 8'd0;
+      rp_max_reg <= 8'd0;
+      rfc1_max_reg <= 10'd0;
+      rfcsb_max_reg <= 10'd0;
+      refi_new_reg <= 16'd0;
       refi2_new_reg <= 16'd0;
+      fgr_new_reg <= 1'b0;
+      sb_new_reg <= 1'b0;
       sb_active_reg <= 1'b0;
+      power_exit_reg <= 9'd0;
+      t_xs_reg <= 10'd0;
     end else begin
-      ref_need_reg <= {4'd0, refresh_time} + close_time;
-      set_kept_need_reg <= {4'd0, rfcsb_max, 2'b00} + close_time;
-      self_refresh_need_reg <= {6'd0, t_xs_next} + 16'd16;
-      ref_interval_reg <= timing_ahead[TM_FGR] ? timing_ahead[TM_REFI2+:16] : timing_ahead[TM_REFI+:16];
+      ras_max_reg <= max8(timing_ahead[TM_T8+T8_RAS*8+:8], timing_active_reg[TM_T8+T8_RAS*8+:8]);
+      wr_max_reg <= max8(timing_ahead[TM_T8+T8_WR*8+:8], timing_active_reg[TM_T8+T8_WR*8+:8]);
+      rtp_max_reg <= max8(timing_ahead[TM_T8+T8_RTP*8+:8], timing_active_reg[TM_T8+T8_RTP*8+:8]);
+      rp_max_reg <= max8(timing_ahead[TM_T8+T8_RP*8+:8], timing_active_reg[TM_T8+T8_RP*8+:8]);
+      rfc1_max_reg <= max10(timing_ahead[TM_RFC1+:10], timing_active_reg[TM_RFC1+:10]);
+      rfcsb_max_reg <= max10(timing_ahead[TM_RFCSB+:10], timing_active_reg[TM_RFCSB+:10]);
+      refi_new_reg <= timing_ahead[TM_REFI+:16];
       refi2_new_reg <= timing_ahead[TM_REFI2+:16];
-      sb_active_reg <= sb_active && !sb_new;
+      fgr_new_reg <= timing_ahead[TM_FGR];
+      sb_new_reg <= timing_ahead[TM_FGR] && timing_ahead[TM_SB_EN];
+      sb_active_reg <= timing_active_reg[TM_FGR] && timing_active_reg[TM_SB_EN];
+      power_exit_reg <= power_exit_next;
+      t_xs_reg <= t_xs_next;
     end
   end
 
+  // refresh time of the new mode, where an apply that enters same-bank refresh starts its first
+  // set after the last REFAB, and the close of the banks
+  wire [ 7:0] row_close = max8(max8(ras_max_reg, wr_max_reg), rtp_max_reg);
+  wire [ 9:0] set_first = sb_active_reg ? rfcsb_max_reg : max10(rfc1_max_reg, rfcsb_max_reg);
+  wire [11:0] set_time = {2'b00, set_first} + {1'b0, rfcsb_max_reg, 1'b0} + {2'b00, rfcsb_max_reg};
+  wire [11:0] refresh_time = sb_new_reg ? set_time : {2'b00, rfc1_max_reg};
+  wire [15:0] close_time = {8'd0, row_close} + {8'd0, rp_max_reg} + {7'd0, power_exit_reg} + 16'd16;
+  wire [15:0] interval_new = fgr_new_reg ? refi2_new_reg : refi_new_reg;
+  wire refresh_fits = interval_new >= ({4'd0, refresh_time} + close_time);
+  wire self_refresh_fits = interval_new >= ({6'd0, t_xs_reg} + 16'd16);
+
   // an apply that leaves same-bank refresh completes a set in progress at the new T_REFI2
-  assign ref_interval_fits = (ref_interval_reg >= ref_need_reg) && (ref_interval_reg >= self_refresh_need_reg) &&
-      (!sb_active_reg || (refi2_new_reg >= set_kept_need_reg));
+  wire set_kept_fits = !sb_active_reg || sb_new_reg || (refi2_new_reg >= ({4'd0, rfcsb_max_reg, 2'b00} + close_time));
+
+  assign ref_interval_fits = refresh_fits && self_refresh_fits && set_kept_fits;
 
   // apply: pending until quiescent is seen, then check and copy in the next cycle
   assign map_start = map_pending_reg && quiescent;

@@ -420,19 +420,43 @@ module tb_lh_csr;
     return a > b ? a : b;
   endfunction
 
-  // cycles that a refresh interval keeps for closing a bank, with the power timing in force
+  // a timing term of the interval rule: the larger of the active and the new value
+  function automatic int larger_active(string name, int value);
+    return max_of(value, int'(active[off(name)] & reg_mask[off(name)]));
+  endfunction
+
+  function automatic logic same_bank_active();
+    return active[off("REF_CTRL")][0] && active[off("REF_CTRL")][1];
+  endfunction
+
+  // cycles that a refresh interval keeps for closing the banks, with the power timing in force
   function automatic int timing_close(int t_ras, int t_wr, int t_rtp, int t_rp);
     int t_pd = int'(mirror[off("T_PD")] & 32'hff);
     int t_xp = int'(mirror[off("T_XP")] & 32'hff);
     int t_cpded = int'(mirror[off("T_CPDED")] & 32'hff);
-    return max_of(t_pd, t_cpded) + t_xp + max_of(t_ras, max_of(t_wr, t_rtp)) + t_rp + 16;
+    int row = max_of(larger_active("T_RAS", t_ras), max_of(larger_active("T_WR", t_wr), larger_active("T_RTP", t_rtp)));
+    return max_of(t_pd, t_cpded) + t_xp + row + larger_active("T_RP", t_rp) + 16;
   endfunction
 
-  // shortest interval of the refresh mode that an apply takes
+  // shortest interval of the refresh mode that an apply takes, against the active values
   function automatic int interval_needed(logic fgr, logic sb_en, int t_rfc1, int t_rfcsb, int t_ras, int t_wr,
                                          int t_rtp, int t_rp);
     int close = timing_close(t_ras, t_wr, t_rtp, t_rp);
-    return fgr && sb_en ? 4 * t_rfcsb + close : t_rfc1 + close;
+    int rfc1 = larger_active("T_RFC1", t_rfc1);
+    int rfcsb = larger_active("T_RFCSB", t_rfcsb);
+    int t_xs = int'(mirror[off("T_XS")] & 32'h3ff);
+    int refresh;
+    if (!(fgr && sb_en)) refresh = rfc1;
+    else if (same_bank_active()) refresh = 4 * rfcsb;
+    else refresh = max_of(rfc1, rfcsb) + 3 * rfcsb;
+    return max_of(refresh + close, t_xs + 16);
+  endfunction
+
+  // shortest T_REFI2 at which an apply that leaves same-bank refresh completes a set in progress
+  function automatic int kept_set_needed(logic fgr, logic sb_en, int t_rfcsb, int t_ras, int t_wr, int t_rtp,
+                                         int t_rp);
+    if (!same_bank_active() || (fgr && sb_en)) return 0;
+    return 4 * larger_active("T_RFCSB", t_rfcsb) + timing_close(t_ras, t_wr, t_rtp, t_rp);
   endfunction
 
   function automatic int shadow_value(string name);
@@ -443,6 +467,12 @@ module tb_lh_csr;
     logic [31:0] ref_ctrl = mirror[off("REF_CTRL")];
     return interval_needed(ref_ctrl[0], ref_ctrl[1], shadow_value("T_RFC1"), shadow_value("T_RFCSB"),
                            shadow_value("T_RAS"), shadow_value("T_WR"), shadow_value("T_RTP"), shadow_value("T_RP"));
+  endfunction
+
+  function automatic int shadow_kept_set_needed();
+    logic [31:0] ref_ctrl = mirror[off("REF_CTRL")];
+    return kept_set_needed(ref_ctrl[0], ref_ctrl[1], shadow_value("T_RFCSB"), shadow_value("T_RAS"),
+                           shadow_value("T_WR"), shadow_value("T_RTP"), shadow_value("T_RP"));
   endfunction
 
   function automatic logic timing_valid();
@@ -461,6 +491,7 @@ module tb_lh_csr;
     if (ref_ctrl[7:4] < 1 || ref_ctrl[7:4] > limit) return 1'b0;
     if (ref_ctrl[11:8] < 1 || ref_ctrl[11:8] > limit) return 1'b0;
     if (shadow_value(fgr ? "T_REFI2" : "T_REFI") < shadow_interval_needed()) return 1'b0;
+    if (shadow_value("T_REFI2") < shadow_kept_set_needed()) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -984,6 +1015,9 @@ module tb_lh_csr;
     needed = interval_needed(fgr != 0, sb_en != 0, value[rfc1], value[rfcsb], value[off("T_RAS")],
                              value[off("T_WR")], value[off("T_RTP")], value[off("T_RP")]);
     if (value[interval] < needed) value[interval] = needed + (rand_below(4) == 0 ? 0 : int'(rand_below(40)));
+    needed = kept_set_needed(fgr != 0, sb_en != 0, value[rfcsb], value[off("T_RAS")], value[off("T_WR")],
+                             value[off("T_RTP")], value[off("T_RP")]);
+    if (value[refi2] < needed) value[refi2] = needed + int'(rand_below(40));
 
     // then break one rule
     if (!make_valid) begin
@@ -1215,6 +1249,7 @@ module tb_lh_csr;
   task automatic interval_edge(int fgr, int sb_en, string what);
     string interval = fgr != 0 ? "T_REFI2" : "T_REFI";
     write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(fgr, sb_en, 2, 2));
+    if (shadow_value("T_REFI2") < shadow_kept_set_needed()) write_mirrored(off("T_REFI2"), shadow_kept_set_needed());
     write_mirrored(off(interval), shadow_interval_needed());
     apply_expecting(1'b1, $sformatf("%s at %0d", what, shadow_interval_needed()));
     write_mirrored(off(interval), shadow_interval_needed() - 1);
@@ -1251,6 +1286,22 @@ module tb_lh_csr;
     foreach (timing_names[i]) write_mirrored(timing_names[i], reg_reset[timing_names[i]]);
     write_mirrored(off("LAT"), reg_reset[off("LAT")]);
 
+    // the reset values made active under the longest intervals, so that no larger active value
+    // of an earlier case counts
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, 1, 2, 2));
+    write_mirrored(off("T_REFI"), 65535);
+    write_mirrored(off("T_REFI2"), 65535);
+    apply_expecting(1'b1, "reset timing at the longest intervals");
+
+    // the self-refresh exit term at its edge, then out of the way of the others
+    write_mirrored(off("T_XS"), 1);
+    write_mirrored(off("T_REFI2"), shadow_interval_needed() + 100);
+    write_mirrored(off("T_XS"), shadow_value("T_REFI2") - 16);
+    apply_expecting(1'b1, "T_XS + 16 at the interval");
+    write_mirrored(off("T_XS"), shadow_value("T_REFI2") - 15);
+    apply_expecting(1'b0, "T_XS + 16 one above the interval");
+    write_mirrored(off("T_XS"), 1);
+
     power_timing(5, 4, 7);
     write_mirrored(off("T_RAS"), 40);
     write_mirrored(off("T_RP"), 8);
@@ -1285,6 +1336,7 @@ module tb_lh_csr;
     write_mirrored(off("T_REFI2"), shadow_interval_needed() - 1);
     apply_with_power_write("T_XP", 6, 1'b1);
     power_timing(3, 3, 2);
+    write_mirrored(off("T_XS"), reg_reset[off("T_XS")]);
   endtask
 
   task automatic test_lock();

@@ -281,6 +281,7 @@ module tb_lh_top;
   localparam int TIMING_FIRST = `LH_REG_T_RCD / 4;
   localparam int TIMING_LAST = `LH_REG_LAT / 4;
   int timing_shadow[TIMING_FIRST:TIMING_LAST];
+  int timing_active[TIMING_FIRST:TIMING_LAST];
 
   function automatic int timing_reset_value(int word);
     case (word * 4)
@@ -328,19 +329,48 @@ module tb_lh_top;
     return a > b ? a : b;
   endfunction
 
-  // cycles that a refresh interval keeps for closing a bank, from the shadows and the power timing
+  // self-refresh exit time as written
+  localparam int REG_T_XS = 'h2A0;
+  int power_t_xs;
+
+  // a timing term of the interval rule: the larger of the active and the shadow value
+  function automatic int larger_active(int word);
+    return max_of(timing_shadow[word], timing_active[word]);
+  endfunction
+
+  // cycles that a refresh interval keeps for closing the banks, from the shadows, the active values
+  // and the power timing
   function automatic int timing_close();
     return max_of(power_timing[REG_T_PD/4], power_timing[REG_T_CPDED/4]) + power_timing[REG_T_XP/4] +
-        max_of(timing_shadow[`LH_REG_T_RAS/4], max_of(timing_shadow[`LH_REG_T_WR/4], timing_shadow[`LH_REG_T_RTP/4])) +
-        timing_shadow[`LH_REG_T_RP/4] + 16;
+        max_of(larger_active(`LH_REG_T_RAS/4), max_of(larger_active(`LH_REG_T_WR/4), larger_active(`LH_REG_T_RTP/4))) +
+        larger_active(`LH_REG_T_RP/4) + 16;
+  endfunction
+
+  function automatic bit same_bank_active();
+    return timing_active[`LH_REG_REF_CTRL/4][0] && timing_active[`LH_REG_REF_CTRL/4][1];
   endfunction
 
   // shortest refresh interval that the shadows allow in their refresh mode
   function automatic int interval_needed();
     int ref_ctrl;
+    int rfc1;
+    int rfcsb;
+    int refresh;
     ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
-    if (ref_ctrl[0] && ref_ctrl[1]) return 4 * timing_shadow[`LH_REG_T_RFCSB/4] + timing_close();
-    return timing_shadow[`LH_REG_T_RFC1/4] + timing_close();
+    rfc1 = larger_active(`LH_REG_T_RFC1/4);
+    rfcsb = larger_active(`LH_REG_T_RFCSB/4);
+    if (!(ref_ctrl[0] && ref_ctrl[1])) refresh = rfc1;
+    else if (same_bank_active()) refresh = 4 * rfcsb;
+    else refresh = max_of(rfc1, rfcsb) + 3 * rfcsb;
+    return max_of(refresh + timing_close(), power_t_xs + 16);
+  endfunction
+
+  // shortest T_REFI2 at which an apply that leaves same-bank refresh completes a set in progress
+  function automatic int kept_set_needed();
+    int ref_ctrl;
+    ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
+    if (!same_bank_active() || (ref_ctrl[0] && ref_ctrl[1])) return 0;
+    return 4 * larger_active(`LH_REG_T_RFCSB/4) + timing_close();
   endfunction
 
   // the validity rule of the Apply section
@@ -358,6 +388,7 @@ module tb_lh_top;
     limit = ref_ctrl[0] ? 8 : 4;
     if (ref_ctrl[7:4] < 1 || ref_ctrl[7:4] > limit || ref_ctrl[11:8] < 1 || ref_ctrl[11:8] > limit) return 1'b0;
     if (timing_shadow[ref_ctrl[0] ? `LH_REG_T_REFI2/4 : `LH_REG_T_REFI/4] < interval_needed()) return 1'b0;
+    if (timing_shadow[`LH_REG_T_REFI2/4] < kept_set_needed()) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -366,6 +397,8 @@ module tb_lh_top;
     if (!rst_n) begin
       for (int w = TIMING_FIRST; w <= TIMING_LAST; w++) timing_shadow[w] = timing_reset_value(w);
       power_timing = '{3, 3, 2};
+      power_t_xs = 98;
+      for (int w = TIMING_FIRST; w <= TIMING_LAST; w++) timing_active[w] = timing_reset_value(w);
     end else if (s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr) begin
       int word;
       word = int'(s_apb_paddr) / 4;
@@ -373,6 +406,7 @@ module tb_lh_top;
         timing_shadow[word] = s_apb_pwdata & timing_field_mask(word);
       if (s_apb_pwrite && word >= REG_T_PD / 4 && word <= REG_T_CPDED / 4)
         power_timing[word] = s_apb_pwdata & 'hff;
+      if (s_apb_pwrite && word == REG_T_XS / 4) power_t_xs = s_apb_pwdata & 'h3ff;
       if (s_apb_pwrite && s_apb_paddr == `LH_APB_ADDR_W'(`LH_REG_APPLY) && s_apb_pwdata[1] && timing_shadow_valid())
         models_timing_apply(cycle - 1);
       if (!s_apb_pwrite && s_apb_paddr == `LH_APB_ADDR_W'(`LH_REG_STATUS)) begin
@@ -391,6 +425,7 @@ module tb_lh_top;
     ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
     refi = timing_shadow[`LH_REG_T_REFI/4] * 8;
     refi2 = timing_shadow[`LH_REG_T_REFI2/4] * 8;
+    for (int w = TIMING_FIRST; w <= TIMING_LAST; w++) timing_active[w] = timing_shadow[w];
     dram0.timing_apply(access, ref_ctrl[0], ref_ctrl[1], ref_ctrl[7:4], ref_ctrl[11:8], refi, refi2);
 `ifndef LH_REDUCED
     dram1.timing_apply(access, ref_ctrl[0], ref_ctrl[1], ref_ctrl[7:4], ref_ctrl[11:8], refi, refi2);
