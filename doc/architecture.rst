@@ -877,16 +877,18 @@ Counters count an event in the cycle after its pulse. The apply takes place in
 the cycle after ``quiescent`` is seen high with an apply pending, and the
 active outputs change in the cycle after that.
 
-The interval rule of a timing apply is split over two cycles to keep its adders
-off the path from the APB inputs to the active registers. In every cycle
-``ref_need_reg`` is loaded with the refresh time and T_CLOSE, and
-``ref_interval_reg`` with the interval of the refresh mode, both from the shadow
-with the write applied whose setup or access phase is in that cycle, and with
-the power-down exit time that ``lh_csr_pm`` will hold in the next cycle
-(``power_exit_next``). The check cycle compares the two registers only. APB
-holds the address and data from the setup phase into the access phase, and
-writes are at least three cycles apart, so the registers always match the
-values that the check takes.
+The interval rule of a timing apply is split over two cycles to keep its
+compares and adders off the path from the APB inputs to the active registers.
+In every cycle the larger of the active and the shadow value of each timing
+term (``T_RAS``, ``T_WR``, ``T_RTP``, ``T_RP``, ``T_RFC1``, ``T_RFCSB``) is
+registered, together with the new intervals and refresh mode, the same-bank
+mode in force, and the power timing that ``lh_csr_pm`` will hold in the next
+cycle (``power_down_next``, ``power_xp_next`` and ``t_xs_next``). The shadow
+values are taken with the write applied whose setup or access phase is in that
+cycle. The check cycle forms the sums of the rule from these registers and
+compares them with the intervals. APB holds the address and data from the
+setup phase into the access phase, and writes are at least three cycles apart,
+so the registers always match the values that the check takes.
 
 ``lh_csr`` instantiates ``lh_csr_ras``, which decodes the offsets 0x200 to
 0x27F by itself, and ``lh_csr_pm`` beside ``lh_csr_rh``, which answer for the
