@@ -172,7 +172,9 @@ module lh_mit_chk #(
   longint close_cost;
   assign close_cost = longint'(cfg_t_rp) + longint'(cfg_t_ras) + longint'(cfg_t_wr) + 8;
   assign refab_cost = 2 * (longint'(cfg_t_rfc1) + close_cost) + longint'(cfg_t_faw);
-  assign refsb_cost = 2 * (longint'(cfg_t_rfcsb) + close_cost) + longint'(cfg_t_faw);
+  assign refsb_cost = 2 * (4 * longint'(cfg_t_rfcsb) + close_cost) + longint'(cfg_t_faw);
+  longint preab_cost;
+  assign preab_cost = 2 * close_cost + longint'(cfg_t_faw);
   longint other_cost;
   assign other_cost = 3 + longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l) + longint'(cfg_t_faw);
 
@@ -182,7 +184,6 @@ module lh_mit_chk #(
 
   // mitigation bound: time, victims served and refreshes of the rank since each trigger
   longint cycle;
-  wire ref_urgent_unused = ^ref_urgent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -342,9 +343,11 @@ module lh_mit_chk #(
     wire my_rank = (RANKS > 1) ? BANK_INDEX[BANK_IDX_W-1] : 1'b0;
     wire own_refab = row_refab && (bank_rank == my_rank);
     wire own_refsb = row_refsb && (bank_rank == my_rank) && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]);
-    wire other_refresh = (row_ref || row_preab) && !own_refab && !own_refsb;
+    wire own_preab = row_preab && (bank_rank == my_rank) && ref_urgent[my_rank];
+    wire other_refresh = (row_ref || row_preab) && !own_refab && !own_refsb && !own_preab;
     longint refresh_cost;
-    assign refresh_cost = own_refab ? refab_cost : own_refsb ? refsb_cost : other_refresh ? other_cost : 0;
+    assign refresh_cost = own_refab ? refab_cost : own_refsb ? refsb_cost : own_preab ? preab_cost :
+        other_refresh ? other_cost : 0;
 
     logic retire_late;
     logic head_late;
