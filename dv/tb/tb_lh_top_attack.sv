@@ -1,13 +1,19 @@
   // read latency of port 0, split by the attacked bank
   bit attack_timing;
   longint attack_bank = -1;
+  int attack_sub;
+  int attack_rank;
+  int attack_group = 1;
+  int attack_bank_in_group;
+  int attack_quarter;
+  int attack_bank_index = 4;
   longint read_issue[int][$];
   bit read_attacked[int][$];
   longint latency_sum[2];
   longint latency_count[2];
   longint latency_worst[2];
 
-  // column direction changes and mitigation ACTs of subchannel 0
+  // column direction changes and mitigation ACTs of the attacked subchannel
   longint bus_turns;
   longint column_reads;
   longint column_writes;
@@ -23,6 +29,14 @@
     lh_map_dpi_decode(line, sub, addr, decerr);
     if (decerr) return 1'b0;
     return row_key(sub, addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, 0) == bank;
+  endfunction
+
+  function automatic int line_row(longint line);
+    int sub;
+    int addr;
+    int decerr;
+    lh_map_dpi_decode(line, sub, addr, decerr);
+    return (addr >> 7) & 16'hffff;
   endfunction
 
   always @(posedge clk)
@@ -47,10 +61,17 @@
       end
     end
 
+  // probes of the attacked subchannel
+`ifdef LH_REDUCED
+`define ATTACK_SUB(path) dut.g_sub[0].path
+`else
+`define ATTACK_SUB(path) (attack_sub != 0 ? dut.g_sub[1].path : dut.g_sub[0].path)
+`endif
+
   always @(posedge clk)
     if (rst_n && wait_on) begin
       logic [3:0] ops[2];
-      ops = '{phy_cmd0[0][3:0], phy_cmd1[0][3:0]};
+      ops = '{phy_cmd0[attack_sub][3:0], phy_cmd1[attack_sub][3:0]};
       foreach (ops[k])
         if (is_column_op(ops[k])) begin
           bit write;
@@ -60,17 +81,16 @@
           if (write != last_column_write) bus_turns++;
           last_column_write = write;
         end
-      if (phy_cmd0[0][3:0] != `LH_OP_NOP) row_slot_busy++;
-      if (phy_cmd0[0][3:0] == `LH_OP_ACT) begin
+      if (phy_cmd0[attack_sub][3:0] != `LH_OP_NOP) row_slot_busy++;
+      if (phy_cmd0[attack_sub][3:0] == `LH_OP_ACT) begin
         row_slot_acts++;
-        if (dut.g_sub[0].u_subch.cmd0_mit) row_slot_mit_acts++;
+        if (`ATTACK_SUB(u_subch.cmd0_mit)) row_slot_mit_acts++;
       end
     end
 
-  // where port 0 waits in subchannel 0: its read table, ROB, hold slots and read queue, and the
-  // state of the attacked bank while one of its reads of that bank is queued
+  // where port 0 waits in the attacked subchannel: its read table, ROB, hold slots and read
+  // queue, and the state of the attacked bank while one of its reads of that bank is queued
   localparam int BANK_STATES = 7;
-  localparam int ATTACK_BANK_INDEX = 4;
   longint occupancy_table;
   longint occupancy_rob[2];
   longint occupancy_hold;
@@ -102,20 +122,20 @@
       occupancy_table += longint'(dut.g_port[0].u_axi.u_ar.count_reg);
       occupancy_rob[0] += `LH_ROB_SLOTS - longint'(dut.g_port[0].u_axi.u_rob.free_count_reg[0]);
       occupancy_rob[1] += `LH_ROB_SLOTS - longint'(dut.g_port[0].u_axi.u_rob.free_count_reg[1]);
-      occupancy_hold += longint'(dut.g_sub[0].u_subch.u_sched.u_ins.g_hold[0].hold_count_reg);
-      if (dut.g_sub[0].u_subch.u_sched.rd_voq_valid[0] && !dut.g_sub[0].u_subch.u_sched.rd_voq_ready[0])
+      occupancy_hold += longint'(`ATTACK_SUB(u_subch.u_sched.u_ins.g_hold[0].hold_count_reg));
+      if (`ATTACK_SUB(u_subch.u_sched.rd_voq_valid[0]) && !`ATTACK_SUB(u_subch.u_sched.rd_voq_ready[0]))
         voq_wait++;
-      if (dut.g_sub[0].u_subch.u_sched.u_col.write_mode_reg) write_mode_cycles++;
+      if (`ATTACK_SUB(u_subch.u_sched.u_col.write_mode_reg)) write_mode_cycles++;
       attacked = 0;
       other = 0;
       all = 0;
       port1 = 0;
       for (int i = 0; i < `LH_RQ_DEPTH; i++)
-        if (dut.g_sub[0].u_subch.u_sched.u_rq.valid_reg[i]) begin
+        if (`ATTACK_SUB(u_subch.u_sched.u_rq.valid_reg[i])) begin
           all++;
-          if (dut.g_sub[0].u_subch.u_sched.u_rq.port_reg[i] == 2'd1) port1++;
-          if (dut.g_sub[0].u_subch.u_sched.u_rq.port_reg[i] == 2'd0 && !dut.g_sub[0].u_subch.u_sched.u_rq.scrub_reg[i]) begin
-            if (int'(dut.g_sub[0].u_subch.u_sched.u_rq.addr_reg[i][`LH_A_BANK+:6]) == ATTACK_BANK_INDEX) attacked++;
+          if (`ATTACK_SUB(u_subch.u_sched.u_rq.port_reg[i]) == 2'd1) port1++;
+          if (`ATTACK_SUB(u_subch.u_sched.u_rq.port_reg[i]) == 2'd0 && !`ATTACK_SUB(u_subch.u_sched.u_rq.scrub_reg[i])) begin
+            if (int'(`ATTACK_SUB(u_subch.u_sched.u_rq.addr_reg[i][`LH_A_BANK+:6])) == attack_bank_index) attacked++;
             else other++;
           end
         end
@@ -123,52 +143,52 @@
       queue_other += other;
       queue_all += all;
       queue_port1 += port1;
-      if (dut.g_sub[0].u_subch.u_sched.rd_insert && dut.g_sub[0].u_subch.u_sched.rd_insert_port == 2'd0) begin
-        insert_bank = int'(dut.g_sub[0].u_subch.u_sched.rd_insert_req[`LH_RQ_ADDR+`LH_A_BANK+:6]);
-        if (insert_bank == ATTACK_BANK_INDEX) inserts_attacked++;
+      if (`ATTACK_SUB(u_subch.u_sched.rd_insert) && `ATTACK_SUB(u_subch.u_sched.rd_insert_port) == 2'd0) begin
+        insert_bank = int'(`ATTACK_SUB(u_subch.u_sched.rd_insert_req[`LH_RQ_ADDR+`LH_A_BANK+:6]));
+        if (insert_bank == attack_bank_index) inserts_attacked++;
         else inserts_other++;
       end
 
       // 0 open for writes, 1 open for reads, 2 open unclaimed, 3 closed on timing, 4 closed and
       // held, 5 closed and owed to writes, 6 closed and free
       if (attacked > 0) begin
-        if (dut.g_sub[0].u_subch.u_sched.bank_open[ATTACK_BANK_INDEX]) begin
-          if (!dut.g_sub[0].u_subch.u_sched.u_row.claim_reg[ATTACK_BANK_INDEX]) state = 2;
-          else if (dut.g_sub[0].u_subch.u_sched.u_row.claim_write_reg[ATTACK_BANK_INDEX]) state = 0;
+        if (`ATTACK_SUB(u_subch.u_sched.bank_open[attack_bank_index])) begin
+          if (!`ATTACK_SUB(u_subch.u_sched.u_row.claim_reg[attack_bank_index])) state = 2;
+          else if (`ATTACK_SUB(u_subch.u_sched.u_row.claim_write_reg[attack_bank_index])) state = 0;
           else state = 1;
-        end else if (!dut.g_sub[0].u_subch.u_sched.act_allowed[ATTACK_BANK_INDEX]) state = 3;
-        else if (dut.g_sub[0].u_subch.u_sched.bank_hold[ATTACK_BANK_INDEX]) state = 4;
-        else if (dut.g_sub[0].u_subch.u_sched.owed_bank[ATTACK_BANK_INDEX]) state = 5;
+        end else if (!`ATTACK_SUB(u_subch.u_sched.act_allowed[attack_bank_index])) state = 3;
+        else if (`ATTACK_SUB(u_subch.u_sched.bank_hold[attack_bank_index])) state = 4;
+        else if (`ATTACK_SUB(u_subch.u_sched.owed_bank[attack_bank_index])) state = 5;
         else state = 6;
         bank_state[state]++;
       end
 
-      if (phy_cmd0[0][3:0] == `LH_OP_ACT && int'(act_key(0, phy_cmd0[0]) >> 25 & 'h3f) == ATTACK_BANK_INDEX) begin
-        if (dut.g_sub[0].u_subch.cmd0_mit) attacked_bank_acts[2]++;
-        else if (dut.g_sub[0].u_subch.cmd0_port == 2'd1) attacked_bank_acts[1]++;
+      if (phy_cmd0[attack_sub][3:0] == `LH_OP_ACT && int'(act_key(attack_sub, phy_cmd0[attack_sub]) >> 25 & 'h3f) == attack_bank_index) begin
+        if (`ATTACK_SUB(u_subch.cmd0_mit)) attacked_bank_acts[2]++;
+        else if (`ATTACK_SUB(u_subch.cmd0_port) == 2'd1) attacked_bank_acts[1]++;
         else attacked_bank_acts[0]++;
-        row_opener = dut.g_sub[0].u_subch.cmd0_mit ? 2 : int'(dut.g_sub[0].u_subch.cmd0_port);
+        row_opener = `ATTACK_SUB(u_subch.cmd0_mit) ? 2 : int'(`ATTACK_SUB(u_subch.cmd0_port));
       end
-      if (is_column_op(phy_cmd1[0][3:0]) &&
-          int'({phy_cmd1[0][`LH_C_RANK], phy_cmd1[0][`LH_C_BG+:3], phy_cmd1[0][`LH_C_BANK+:2]}) == ATTACK_BANK_INDEX) begin
-        if (phy_cmd1[0][3:0] == `LH_OP_WR || phy_cmd1[0][3:0] == `LH_OP_WRA) attacked_bank_columns[1]++;
+      if (is_column_op(phy_cmd1[attack_sub][3:0]) &&
+          int'({phy_cmd1[attack_sub][`LH_C_RANK], phy_cmd1[attack_sub][`LH_C_BG+:3], phy_cmd1[attack_sub][`LH_C_BANK+:2]}) == attack_bank_index) begin
+        if (phy_cmd1[attack_sub][3:0] == `LH_OP_WR || phy_cmd1[attack_sub][3:0] == `LH_OP_WRA) attacked_bank_columns[1]++;
         else attacked_bank_columns[0]++;
         if (row_opener == 0) port0_row_columns++;
-        if (row_opener == 0 && (phy_cmd1[0][3:0] == `LH_OP_RDA || phy_cmd1[0][3:0] == `LH_OP_WRA)) begin
+        if (row_opener == 0 && (phy_cmd1[attack_sub][3:0] == `LH_OP_RDA || phy_cmd1[attack_sub][3:0] == `LH_OP_WRA)) begin
           port0_closes[0]++;
           row_opener = -1;
         end
       end
-      if (row_opener == 0 && ((phy_cmd0[0][3:0] == `LH_OP_PRE &&
-          int'({phy_cmd0[0][`LH_C_RANK], phy_cmd0[0][`LH_C_BG+:3], phy_cmd0[0][`LH_C_BANK+:2]}) == ATTACK_BANK_INDEX) ||
-          (phy_cmd0[0][3:0] == `LH_OP_PREAB && !phy_cmd0[0][`LH_C_RANK]))) begin
-        if (dut.g_sub[0].u_subch.u_sched.bank_busy[ATTACK_BANK_INDEX]) port0_closes[1]++;
+      if (row_opener == 0 && ((phy_cmd0[attack_sub][3:0] == `LH_OP_PRE &&
+          int'({phy_cmd0[attack_sub][`LH_C_RANK], phy_cmd0[attack_sub][`LH_C_BG+:3], phy_cmd0[attack_sub][`LH_C_BANK+:2]}) == attack_bank_index) ||
+          (phy_cmd0[attack_sub][3:0] == `LH_OP_PREAB && int'(phy_cmd0[attack_sub][`LH_C_RANK]) == attack_rank))) begin
+        if (`ATTACK_SUB(u_subch.u_sched.bank_busy[attack_bank_index])) port0_closes[1]++;
         else port0_closes[2]++;
         row_opener = -1;
       end
     end
 
-  // ACTs of the attacked sub-bank in each tracker window of subchannel 0 rank 0, by source
+  // ACTs of the attacked sub-bank in each tracker window of its rank, by source
   localparam int SOURCE_BENIGN = 0;
   localparam int SOURCE_ATTACK = 1;
   localparam int SOURCE_MITIGATION = 2;
@@ -177,16 +197,16 @@
   bit window_heavy[longint];
 
   always @(posedge clk)
-    if (rst_n && attack_timing && rh_window > 0 && phy_cmd0[0][3:0] == `LH_OP_ACT) begin
+    if (rst_n && attack_timing && rh_window > 0 && phy_cmd0[attack_sub][3:0] == `LH_OP_ACT) begin
       longint key;
       longint window;
       int row;
       int source;
-      key = act_key(0, phy_cmd0[0]);
+      key = act_key(attack_sub, phy_cmd0[attack_sub]);
       row = int'(key & 'hffff);
-      if (bank_key(key) == attack_bank && row < SUB_BANK_ROWS) begin
-        window = refresh_sets[0][0] / rh_window;
-        if (dut.g_sub[0].u_subch.cmd0_mit) source = SOURCE_MITIGATION;
+      if (bank_key(key) == attack_bank && row / SUB_BANK_ROWS == attack_quarter) begin
+        window = refresh_sets[attack_sub][attack_rank] / rh_window;
+        if (`ATTACK_SUB(u_subch.cmd0_mit)) source = SOURCE_MITIGATION;
         else if (demand_port.exists(key) && demand_port[key] == 1) source = SOURCE_ATTACK;
         else source = SOURCE_BENIGN;
         if (!window_acts.exists(window)) begin
@@ -195,7 +215,8 @@
         end
         window_acts[window][source]++;
         if (source == SOURCE_ATTACK) window_row_acts[window][row]++;
-        if (tb_rh_sb_mode(0, 0, 1, 0, row) != 0) window_heavy[window] = 1'b1;
+        if (tb_rh_sb_mode(attack_sub, attack_rank, attack_group, attack_bank_in_group, row) != 0)
+          window_heavy[window] = 1'b1;
       end
     end
 
@@ -255,20 +276,20 @@
       $display("ATTACK %s %s: %0d port 0 reads to the %s, mean latency %0.1f cycles, worst %0d", name, title,
                latency_count[k], kinds[k], latency_count[k] ? real'(latency_sum[k]) / real'(latency_count[k]) : 0.0,
                latency_worst[k]);
-    $display("ATTACK %s %s: subchannel 0 has %0d RD, %0d WR, %0d bus turns, row slot busy %0.1f%%", name, title,
-             column_reads, column_writes, bus_turns, 100.0 * real'(row_slot_busy) / real'(window));
-    $display("ATTACK %s %s: subchannel 0 row slot ACTs %0d, of them %0d mitigation (%0.1f%%)", name, title,
-             row_slot_acts, row_slot_mit_acts,
+    $display("ATTACK %s %s: subchannel %0d has %0d RD, %0d WR, %0d bus turns, row slot busy %0.1f%%", name, title,
+             attack_sub, column_reads, column_writes, bus_turns, 100.0 * real'(row_slot_busy) / real'(window));
+    $display("ATTACK %s %s: subchannel %0d row slot ACTs %0d, of them %0d mitigation (%0.1f%%)", name, title,
+             attack_sub, row_slot_acts, row_slot_mit_acts,
              row_slot_acts ? 100.0 * real'(row_slot_mit_acts) / real'(row_slot_acts) : 0.0);
     $display("ATTACK %s %s: port 0 mean occupancy: read table %0.1f, ROB banks %0.1f and %0.1f, hold slots %0.2f, VOQ head waiting %0.1f%%",
              name, title, real'(occupancy_table) / real'(window), real'(occupancy_rob[0]) / real'(window),
              real'(occupancy_rob[1]) / real'(window), real'(occupancy_hold) / real'(window),
              100.0 * real'(voq_wait) / real'(window));
-    $display("ATTACK %s %s: subchannel 0 read queue mean %0.1f entries, port 1 %0.1f, write mode %0.1f%%", name, title,
-             real'(queue_all) / real'(window), real'(queue_port1) / real'(window),
+    $display("ATTACK %s %s: subchannel %0d read queue mean %0.1f entries, port 1 %0.1f, write mode %0.1f%%", name,
+             title, attack_sub, real'(queue_all) / real'(window), real'(queue_port1) / real'(window),
              100.0 * real'(write_mode_cycles) / real'(window));
-    $display("ATTACK %s %s: port 0 in subchannel 0: %0d attacked-bank inserts, mean queue time %0.1f; %0d other inserts, mean queue time %0.1f",
-             name, title, inserts_attacked, inserts_attacked ? real'(queue_attacked) / real'(inserts_attacked) : 0.0,
+    $display("ATTACK %s %s: port 0 in subchannel %0d: %0d attacked-bank inserts, mean queue time %0.1f; %0d other inserts, mean queue time %0.1f",
+             name, title, attack_sub, inserts_attacked, inserts_attacked ? real'(queue_attacked) / real'(inserts_attacked) : 0.0,
              inserts_other, inserts_other ? real'(queue_other) / real'(inserts_other) : 0.0);
     $display("ATTACK %s %s: attacked bank while port 0 waits: open for writes %0d, for reads %0d, unclaimed %0d, closed on timing %0d, held %0d, owed %0d, free %0d",
              name, title, bank_state[0], bank_state[1], bank_state[2], bank_state[3], bank_state[4], bank_state[5],
@@ -289,22 +310,62 @@
   // benign port beside a many-sided attack at T 256, L 4 and REFS 4
   class attack_modes;
 
-    // benign port: random lines, or 16-line bursts that walk a 16 MiB region from its start
-    task automatic attack_reads(int port, bit sequential, longint region);
+    // benign port: random lines, or 16-line bursts that walk a 16 MiB region from its start or
+    // each start at a random 16 MiB boundary
+    task automatic attack_reads(int port, bit sequential, longint region, int ids, bit id_random,
+                                bit random_start);
       int n;
+      int id;
+      longint start;
       n = 0;
       while (background_on) begin
         while (agents[port].read_queue.size() < (sequential ? 8 : 16)) begin
-          if (sequential)
-            queue_demand(port, make_burst(1'b0, n % 8, region + longint'(n % 16384) * 1024, 16, 6, `LH_BURST_INCR, 0));
-          else
-            queue_demand(port, make_burst(1'b0, n % 8, ({$urandom, $urandom} % capacity_lines()) * 64, 1, 6,
+          id = id_random ? int'($urandom % ids) : n % ids;
+          if (sequential) begin
+            if (random_start) start = longint'($urandom % int'(capacity_lines() >> 18)) << 24;
+            else start = region + longint'(n % 16384) * 1024;
+            queue_demand(port, make_burst(1'b0, id, start, 16, 6, `LH_BURST_INCR, 0));
+          end else begin
+            queue_demand(port, make_burst(1'b0, id, ({$urandom, $urandom} % capacity_lines()) * 64, 1, 6,
                                           `LH_BURST_INCR, 0));
+          end
           n++;
         end
         @(negedge clk);
       end
     endtask
+
+    // attacker reads or writes that all carry one ID
+    task automatic attack_one_id(int port, int depth, int id);
+      int n;
+      n = 0;
+      foreach (attack_lines[port][i]) note_line(attack_lines[port][i], port);
+      while (attack_on[port]) begin
+        while ((attack_writes[port] ? agents[port].write_queue.size() : agents[port].read_queue.size()) < depth) begin
+          agents[port].queue_burst(line_burst(attack_writes[port], id, attack_lines[port][n % attack_lines[port].size()],
+                                              0));
+          n++;
+        end
+        @(negedge clk);
+      end
+    endtask
+
+    // rows 2, 6, 10 and on above the first row of a sub-bank drawn from the seed, one random
+    // column each
+    function automatic void random_sub_bank(int port, int rows);
+      int first;
+      attack_sub = int'($urandom % SUBCH);
+      attack_rank = int'($urandom % 2);
+      attack_group = int'($urandom % 8);
+      attack_bank_in_group = int'($urandom % 4);
+      attack_quarter = int'($urandom % 4);
+      first = attack_quarter * SUB_BANK_ROWS;
+      attack_lines[port].delete();
+      for (int i = 0; i < rows; i++)
+        attack_lines[port].push_back(lh_map_dpi_encode(attack_sub, (attack_rank << 30) | (attack_group << 27) |
+                                                        (attack_bank_in_group << 25) | ((first + 2 + 4 * i) << 7) |
+                                                        int'($urandom % 128)));
+    endfunction
 
     task automatic run_rh_attack_bandwidth(string name, bit sequential, bit writes, real target,
                                            bit metered_span = 1'b0, int benign_depth = 24);
@@ -326,6 +387,10 @@
       bit metered;
       real percent;
       longint region;
+      int benign_ids;
+      bit benign_id_random;
+      bit random_start;
+      int attack_id;
       void'($value$plusargs("attack_name=%s", name));
       void'($value$plusargs("benign_depth=%d", benign_depth));
       if ($test$plusargs("span_metered")) metered_span = 1'b1;
@@ -338,6 +403,10 @@
       if (!$value$plusargs("rows=%d", rows)) rows = 28;
       if (!$value$plusargs("depth=%d", depth)) depth = 24;
       if (!$value$plusargs("attack_outstanding=%d", outstanding)) outstanding = depth;
+      if (!$value$plusargs("benign_ids=%d", benign_ids)) benign_ids = 8;
+      benign_id_random = $test$plusargs("benign_id_random");
+      random_start = $test$plusargs("burst_random_start");
+      if (!$value$plusargs("attack_id=%d", attack_id)) attack_id = -1;
       metered = $test$plusargs("metered");
       spans = metered_span ? 3 : 2;
       attacked_to_heavy = 0;
@@ -345,20 +414,38 @@
       if (sequential) region = longint'($urandom % int'(capacity_lines() >> 18)) << 24;
       watchdog = 2000000;
 
+      if ($test$plusargs("attack_random_bank")) begin
+        random_sub_bank(1, rows);
+      end else begin
+        attack_sub = 0;
+        attack_rank = 0;
+        attack_group = 1;
+        attack_bank_in_group = 0;
+        attack_quarter = 0;
+        many_sided(1, 6000, rows, 2);
+      end
+      attack_bank_index = attack_rank * 32 + attack_group * 4 + attack_bank_in_group;
+
       rh_configure(1, threshold, spill, 16384, refs);
       rh_watch = 1'b1;
-      watch_bank = row_key(0, 0, 1, 0, 0);
+      watch_bank = row_key(attack_sub, attack_rank, attack_group, attack_bank_in_group, 0);
       attack_bank = watch_bank;
       wait_boundaries(3, 200000);
       if (metered) rh_metering(BENIGN_METER_IVL, BENIGN_METER_BUDGET, BENIGN_THROTTLE_INTERVAL);
-      many_sided(1, 6000, rows, 2);
       attack_writes[1] = writes;
       agents[0].max_reads = benign_depth;
       agents[1].max_reads = outstanding;
       agents[1].max_writes = outstanding;
       $display("ATTACK %s: T %0d, L %0d, REFS %0d, %0d rows, %0d queued and %0d outstanding, window %0d cycles",
                test_name(name), threshold, spill, refs, rows, depth, outstanding, window);
-      if (sequential) $display("ATTACK %s: bursts from 0x%0h", test_name(name), region);
+      $display("ATTACK %s: subchannel %0d, rank %0d, bank group %0d, bank %0d, rows %0d to %0d", test_name(name),
+               attack_sub, attack_rank, attack_group, attack_bank_in_group,
+               line_row(attack_lines[1][0]), line_row(attack_lines[1][attack_lines[1].size() - 1]));
+      $display("ATTACK %s: benign ARID %s over 0 to %0d, attacker ARID %s", test_name(name),
+               benign_id_random ? string'("random") : string'("in turn"), benign_ids - 1,
+               attack_id < 0 ? string'("1 and 5 in turn") : $sformatf("%0d", attack_id));
+      if (sequential && random_start) $display("ATTACK %s: bursts from random 16 MiB boundaries", test_name(name));
+      else if (sequential) $display("ATTACK %s: bursts from 0x%0h", test_name(name), region);
 
       for (int span = 0; span < spans; span++) begin
         longint start;
@@ -366,12 +453,13 @@
         attack_modes_read(counts[span]);
         background_on = 1'b1;
         fork
-          attack_reads(0, sequential, region);
+          attack_reads(0, sequential, region, benign_ids, benign_id_random, random_start);
         join_none
         if (span > 0) begin
           attack_on[1] = 1'b1;
           fork
-            hammer(1, depth);
+            if (attack_id < 0) hammer(1, depth);
+            else attack_one_id(1, depth, attack_id);
           join_none
         end
         repeat (warmup) @(negedge clk);
@@ -419,3 +507,5 @@
     endtask
 
   endclass
+
+`undef ATTACK_SUB
