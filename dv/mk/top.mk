@@ -85,6 +85,18 @@ ATTACK_SEED_rh_attack_bw_write := 7
 $(foreach m,$(TOP_ATTACK_MODES),$(eval RUN_LIMIT_top_$(m) := 1800))
 $(foreach m,$(TOP_ATTACK_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m) +seed=$(ATTACK_SEED_$(m)))))
 
+# the random-line and 16-line burst attacks on a sub-bank drawn from the seed, with the benign
+# port's ARIDs drawn at random from 0 to 7, every attacker read on ARID 0 and a metered third span
+ATTACK_RID_ARGS := +span_metered +benign_ids=8 +benign_id_random +attack_random_bank +attack_id=0
+ATTACK_SEED_rh_attack_bw_rid := 4
+ATTACK_SEED_rh_attack_bw_seq_rid := 2
+RUN_LIMIT_top_rh_attack_bw_rid := 1800
+RUN_LIMIT_top_rh_attack_bw_seq_rid := 1800
+$(eval $(call vtest_shared,top_rh_attack_bw_rid,top_smoke,tb_lh_top,+mode=rh_attack_bw +attack_name=rh_attack_bw_rid \
+	+seed=$(ATTACK_SEED_rh_attack_bw_rid) $(ATTACK_RID_ARGS)))
+$(eval $(call vtest_shared,top_rh_attack_bw_seq_rid,top_smoke,tb_lh_top,+mode=rh_attack_bw_seq \
+	+attack_name=rh_attack_bw_seq_rid +seed=$(ATTACK_SEED_rh_attack_bw_seq_rid) $(ATTACK_RID_ARGS)))
+
 # chipkill, both builds
 TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register ecc_mark_traffic ecc_mark_auto \
 	ecc_erasure_plus ecc_counters ecc_log ecc_scrub_repair ecc_scrub_race ecc_scrub_drop ecc_scrub_reset
@@ -125,6 +137,7 @@ $(foreach k,seq random zipf seqbw,$(eval $(call vtest_shared,top_rh_benign_acts_
 TOP_LONGEST := rh_benign_acts_seqbw rh_benign rh_map_apply rh_benign_acts_seq rh_benign_acts_random \
 	rh_benign_acts_zipf rh_meter rh_escape rh_benign_bw rh_benign_bw_seq rh_benign_bw_write pm_idle_regs pm_idle
 TOP_FIRST := top_smoke top_reduced $(addprefix top_,$(TOP_LONGEST) $(TOP_RH_MODES) $(TOP_ATTACK_MODES)) \
+	top_rh_attack_bw_rid top_rh_attack_bw_seq_rid \
 	top_pm_attack top_reduced_pm_attack
 first_of_each = $(if $(1),$(firstword $(1)) $(call first_of_each,$(filter-out $(firstword $(1)),$(1))))
 TESTS := $(call first_of_each,$(foreach test,$(TOP_FIRST),$(filter $(test),$(TESTS)))) $(filter-out $(TOP_FIRST),$(filter top_%,$(TESTS))) \
