@@ -194,6 +194,47 @@ specification. A test marked failing is in the known-issues list.
      - ``subch_ref_edge_sb`` to ``subch_ref_edge_sb3``,
        ``subch_ref_edge_ab``, ``subch_ref_edge_ab2``, assertions
        ``a_urgent_no_act`` and ``a_check_interval_fits``
+   * - 17
+     - A timing apply lowers ``T_WR`` from 255 to 1 and ``T_REFI`` to 64 at
+       ``POSTPONE`` 1, just after a write issued under the old ``T_WR``. The
+       interval rule holds for the new values, but the PRE of that bank waits
+       the old ``T_WR``, and two intervals end before the REFAB can issue.
+     - missed bound
+     - Each timing term of the interval rule is the larger of its active and
+       its new value.
+     - ``lh_csr`` (``test_interval_rule``), ``a_check_interval_fits``
+   * - 18
+     - An apply enters same-bank refresh from REFAB mode with ``T_RFC1``
+       1023 and a short ``T_REFI2``. The first REFSB waits ``T_RFC1`` for
+       the last REFAB, which the same-bank rule did not count.
+     - missed bound
+     - An apply into same-bank refresh needs ``T_REFI2`` at least
+       max(``T_RFC1``, ``T_RFCSB``) + 3 ``T_RFCSB`` + T_CLOSE.
+     - ``lh_csr``, ``top_reduced_ref_apply_balance``
+   * - 19
+     - Full build, both ranks at their bound in one cycle in same-bank mode
+       with every bank open. Closing each remaining bank with its own PRE
+       takes 64 row-slot cycles beside the REFSB, more than the margin of
+       the rule.
+     - missed bound
+     - A refresh at its bound closes its rank with one PREAB, and until then
+       the rank takes no ACT and no new column command.
+     - ``subch_ref_edge_sb`` to ``subch_ref_edge_sb3``, ``top_ref_bound_sb``
+   * - 20
+     - An apply leaves same-bank refresh with a set in progress and a
+       ``T_REFI2`` that only the new mode's rule checked. The set is
+       completed at intervals of that ``T_REFI2``, which cannot hold its
+       remaining REFSB.
+     - missed bound
+     - An apply that leaves same-bank refresh also needs ``T_REFI2`` at
+       least 4 ``T_RFCSB`` + T_CLOSE.
+     - ``lh_csr``
+   * - 21
+     - ``T_XS`` of 1023 against an interval of 64 at ``POSTPONE`` 1: after a
+       self-refresh exit no refresh can issue before two intervals end.
+     - missed bound
+     - The refresh interval must also be at least ``T_XS`` + 16.
+     - ``lh_csr`` (``test_interval_rule``)
    * - R1
      - Port 0 reads line A twice with one ID, first at a low class and then
        at a high class. A write from port 1 is inserted after both. The

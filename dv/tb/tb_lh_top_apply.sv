@@ -543,8 +543,10 @@
     task automatic run_ref_apply_balance();
       bit done;
       latency_check_on = 1'b1;
-      // the shortest same-bank interval that an apply takes, so that traffic leaves refreshes owed
-      apb_set(`LH_REG_T_REFI2, interval_needed());
+      // the shortest interval that an apply into same-bank refresh from normal mode takes, so that
+      // traffic leaves refreshes owed
+      apb_set(`LH_REG_T_REFI2, max_of(timing_shadow[`LH_REG_T_RFC1/4], timing_shadow[`LH_REG_T_RFCSB/4]) +
+              3 * timing_shadow[`LH_REG_T_RFCSB/4] + timing_close());
       apply_under_traffic(1, 1, 8, 2);
       for (int round = 0; round < 3; round++) begin
         traffic_until_owed(6, 30000);

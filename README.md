@@ -68,7 +68,10 @@ reset, which `lh_top` registers once for each unit instance.
   postponement and pull-in to programmed bounds, temperature rate input. A
   timing apply carries each rank's refresh balance over, converted when the
   mode changes, and a same-bank set in progress is completed in index order
-  across it.
+  across it. A timing apply is refused when an interval cannot hold one
+  refresh and the close of the rank's banks, and a refresh at its
+  postponement bound holds ACT off every bank that it has still to refresh,
+  so the postponement bound holds for every timing set that an apply takes.
 - RS(10,8) chipkill ECC over GF(2^8), eight codewords per burst, correcting one
   symbol per codeword, with a cross-codeword device check. A device marked
   failed, by software or automatically after a programmed number of corrected
@@ -327,6 +330,8 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | 16-line sequential bursts on the benign port beside the attack at T 256, L 4, PROB 16,384, REFS 4, 24 reads outstanding at the attacker | 80% | 91.8% with metering off, 85.0% under METER_IVL 4,096 and METER_BUDGET 16 (the sub-bank reaches HEAVY 5 and 4 times) | `make test-top_rh_benign_bw_seq` |
 | the random-read port beside an attacker that writes full lines to the 28 rows at T 256, L 4, PROB 16,384, REFS 4 | 80% | 94.9% with metering off, 95.9% under METER_IVL 4,096 and METER_BUDGET 16 | `make test-top_rh_benign_bw_write` |
 | the random-read port beside the write attack at T 256, L 4, PROB 16,384, REFS 4, 24 writes outstanding at the attacker, seeds 1 to 8 | 80% | 89.5% to 93.4%, lowest on seed 7; at L 8 (no mitigation) 95.1% to 96.8%; at L 4 under METER_IVL 4,096 and METER_BUDGET 16 91.0% to 94.0% | `make test-top_rh_attack_bw_write` (seed 7), other seeds with `ATTACK_SEED_rh_attack_bw_write=N` |
+| the random-read port (24 reads outstanding, ARID drawn at random from 0 to 7) beside an attacker reading 28 rows of a sub-bank drawn from the seed, all on ARID 0 with 24 outstanding, at T 256, L 4, PROB 16,384, REFS 4, radius 1, seeds 1 to 6 | 80% | 95.8% to 98.5% with metering off, 95.4% to 97.0% under METER_IVL 4,096 and METER_BUDGET 16, lowest on seed 4 | `make test-top_rh_attack_bw_rid` (seed 4), other seeds with `ATTACK_SEED_rh_attack_bw_rid=N` |
+| the same with 16-line bursts walking a 16 MiB region from a random boundary on the benign port, seeds 1 to 6 | 80% | 85.3% to 97.2% with metering off, 86.4% to 98.9% metered, lowest on seed 2 | `make test-top_rh_attack_bw_seq_rid` (seed 2), other seeds with `ATTACK_SEED_rh_attack_bw_seq_rid=N` |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 160,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 112, 13 and 512, of one sub-bank 20,445, 30,578 and 33,164; highest S 763, 1,223 and 1,326 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -411,7 +416,7 @@ machine (3.8 GB).
 | lh_sched, one copy | 0 or more | +26.0 ps, no failing endpoint; 380,678 cells, 43,198.0 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | 0 or more | +217.4 ps; 128,438 cells, 14,863.9 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_bank, one copy | 0 or more | +502.7 ps; 35,429 cells, 4,242.0 um2 | `make synth-unit UNIT=lh_bank` |
-| lh_csr | 0 or more | +764.2 ps; 19,368 cells, 2,632.2 um2 | `make synth-unit UNIT=lh_csr` |
+| lh_csr | 0 or more | +306.5 ps; 21,433 cells, 2,844.5 um2 | `make synth-unit UNIT=lh_csr` |
 | lh_axi, one copy | 0 or more | 58,382 cells, 12,054.9 um2 with 43 tiles, before the read table change | `make synth-unit UNIT=lh_axi` |
 | lh_ecc, one copy | 0 or more | +1,394.0 ps; 36,590 cells | `make synth-unit UNIT=lh_ecc` |
 | lh_rh, one copy | 0 or more | +1,019.5 ps; 33,652 cells | `make synth-unit UNIT=lh_rh` |
@@ -442,8 +447,9 @@ ps.
 | lh_phy | 24,325 and 14 tiles | 4,263.8 | 26,809 | 0 | 0 | +1,046.4 | +23.0 | +1,260.3 | +12.8 | `make pnr UNIT=lh_phy` |
 | lh_csr | 19,693 | 2,736.4 | 19,741 | 0 | 0 | +303.2 | +52.8 | +1,086.7 | +28.0 | `make pnr UNIT=lh_csr` |
 | lh_bank | 36,504 | 4,435.6 | 36,493 | 0 | 0 | +266.2 | +83.9 | +759.7 | +32.6 | `make pnr UNIT=lh_bank` |
+| lh_ecc | 38,614 | 5,144.0 | 40,636 | 0 | 0 | +1,002.0 | +89.4 | +1,594.1 | +38.1 | `make pnr UNIT=lh_ecc` |
 
-The five units were laid out on the RTL, constraints and flow settings of
+The six units were laid out on the RTL, constraints and flow settings of
 this release. lh_phy closes hold at its PHY inputs, which are timed from the
 `clk` port, with 10,720 hold buffers from the clock tree step (1,046 endpoints
 before repair) and 7 more after global routing. With the platform's routing
@@ -457,7 +463,10 @@ lh_csr closes hold with 152 buffers from the clock tree step (438 endpoints
 before repair), and its detailed routing reaches no violation after 7 passes
 (4,028 after the first) in 15 minutes and 7.3 GB on 4 threads. lh_bank needs
 no hold buffer, and its detailed routing reaches no violation after 7 passes
-(5,735 after the first) in 34 minutes and 10.7 GB on 3 threads.
+(5,735 after the first) in 34 minutes and 10.7 GB on 3 threads. lh_ecc
+needs no hold buffer either, and its detailed routing reaches no violation
+after 6 passes (5,322 after the first) in 1 h 47 min and 12.0 GB on 2
+threads.
 
 lh_rh has no figures. With its 22 RAM tiles at the core utilization of 40%
 the clock tree step found no legal site for one leaf buffer between the
@@ -465,9 +474,7 @@ tiles, so `syn/config.mk` gives lh_rh 30%. Both runs at 30% were killed by
 the kernel out of memory in detailed routing (16.3 GB with 4,916 violations
 in the second pass, and 15.9 GB in the second pass of a run resumed at
 detailed routing), while other jobs shared the machine. Detailed routing of
-lh_rh needs more than 16 GB on 4 threads. A layout of lh_ecc at full
-size (36,590 cells) was killed the same way in an earlier run (11.8 GB, 5,322
-violations after the first pass) and has not been run again. lh_axi (58,382
+lh_rh needs more than 16 GB on 4 threads. lh_axi (58,382
 cells), lh_mit and lh_sched are past the 40,000 cells that `make pnr` takes
 and are not laid out.
 
@@ -599,10 +606,10 @@ with its reason. This release misses these targets:
   retired as equivalent, each replaced by a row drawn on its unit, which the
   requirements do not provide for. m050 and m051 were drawn on the units of
   the two waived rows. See the mutation document.
-- Layout covers lh_map, lh_ref, lh_phy, lh_csr and lh_bank only, so the
-  sign-off by layout is not met. lh_rh and lh_ecc fit `make pnr` and have no
-  layout with the present constraints (both runs were killed out of memory
-  in detailed routing on the shared machine). lh_axi, lh_mit and lh_sched are past the flow's size, and
+- Layout covers lh_map, lh_ref, lh_phy, lh_csr, lh_bank and lh_ecc only, so
+  the sign-off by layout is not met. lh_rh fits `make pnr` and has no layout
+  with the present constraints (both runs were killed out of memory in
+  detailed routing on the shared machine). lh_axi, lh_mit and lh_sched are past the flow's size, and
   `make pnr` now builds them at the reduced sizes of `syn/sizes.mk`, but
   lh_axi stays past 40,000 cells there and the reduced lh_sched has not been
   synthesized, so none of the three has been laid out. No top-level test has
@@ -612,14 +619,6 @@ with its reason. This release misses these targets:
   probably in Verilator's inlining, and both hierarchical builds were killed
   out of memory on the shared machine. Their first pass alone holds 4.8 GB.
   So the first half of the gate-level sign-off is not met.
-- Refresh with `T_REFI2` at exactly four times `T_RFCSB`: a rank can then
-  issue only one set of same-bank refreshes per interval. A rank that a
-  timing apply leaves above a lowered `POSTPONE` never comes back inside it,
-  which the specification (Refresh) states, and under traffic any delay of
-  a REFSB beyond `T_RFCSB` lets a rank at its bound fall behind with no apply
-  at all. The second case is reasoned and not tested. A validity rule of
-  `T_REFI2` at least eight times `T_RFCSB` would remove both and is not in
-  this release.
 
 Other weaknesses:
 
@@ -670,6 +669,26 @@ Other weaknesses:
   row while a miss waits, and the four ports of `seq_bw` stream regions that
   differ only in the row, so the next line of a stream often arrives after
   another port's miss has closed the row.
+- The benign port's reads of a bank under a many-sided read attack wait
+  behind the attacker's aged reads of that bank. In `top_rh_attack_bw` (seed
+  6) they take 51 cycles on average from insertion to their ACT (317 at most)
+  against 7 alone, because the attacker's four reads of the bank pass
+  `AGE_CAP` about half of the time, and the age level of the ACT pick ranks
+  above the rule that lets other ports' misses take the bank first. A turn
+  for another port's miss after each ACT of a port at its bank share was
+  tried and is not in this release: it halved that wait, but the claim of the
+  row it opened ended while the attacker's aged misses waited, so more of
+  those rows closed before their read, and `top_rh_attack_bw_rid` fell from
+  95.8% to 91.6% on seed 3. The attack figures of the results table, which
+  were measured on the RTL just before the refresh interval rule, hold the
+  target on every seed run. Figures of 78.9% for random lines and 78.2% for
+  bursts reported for an input of the same description were not reproduced
+  by this testbench over seeds 1 to 6, and the difference has not been
+  found. A reading of that input in which every 16-line burst starts at its
+  own random 16 MiB boundary makes the benign port trigger mitigations of its
+  own rows while it runs alone (708 to 1,172 mitigation ACTs), so its ratio
+  lies above 100% and measures nothing, and the burst target walks one
+  region instead.
 - The per-bank limit of four reads per port applies to reads only, and the
   Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
