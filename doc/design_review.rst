@@ -5,7 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. They worked concrete cases
 through it and reported the faults that they could show. A second reading of
 the plan added the cases numbered R1 to R6, case 13 was found in simulation of
-the built design, and case 14 by reasoning about the mitigation bound. Each
+the built design, and case 14 by reasoning about the mitigation bound. Cases
+17 to 21 were found by a review of the refresh interval rule of case 16,
+worked from the requirements and the specification alone, before its RTL was
+final. Each
 row gives the failing case, its severity, the fix, and the test or run that
 covers it. A test named in a row that is marked planned belongs to a unit
 that is not built yet, and the rule it checks is already in the
