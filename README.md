@@ -413,7 +413,7 @@ machine (3.8 GB).
 | cells and area, full build | none set | 1,424,458 cells, 204,519.3 um2 with 270 tiles | `make synth` |
 | worst setup slack, reduced build | 0 or more | +221.0 ps, no failing endpoint, before the starvation changes (not timed since) | `make synth LH_BUILD=reduced` |
 | cells and area, reduced build | none set | 561,419 cells, 87,700.5 um2 (560,474 cells and 87,568.0 um2 before the starvation changes) | `make synth LH_BUILD=reduced` |
-| lh_sched, one copy | 0 or more | +26.0 ps, no failing endpoint; 380,678 cells, 43,198.0 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | 0 or more | +1.0 ps, no failing endpoint; 380,923 cells, 43,223.9 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | 0 or more | +217.4 ps; 128,438 cells, 14,863.9 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_bank, one copy | 0 or more | +502.7 ps; 35,429 cells, 4,242.0 um2 | `make synth-unit UNIT=lh_bank` |
 | lh_csr | 0 or more | +306.5 ps; 21,433 cells, 2,844.5 um2 | `make synth-unit UNIT=lh_csr` |
@@ -428,8 +428,9 @@ The full-build, reduced-build, lh_mit and lh_bank rows were measured again on
 the RTL just before the scheduler's starvation changes, which touch lh_sched
 only, and gave the same figures (the full build in 1 h 23 min and 4.4 GB
 beside other jobs). The full and reduced builds have not been synthesized
-with those changes. The lh_sched and lh_ref rows were measured on the RTL of
-this release. The lh_ecc, lh_rh, lh_phy, lh_map and lh_axi rows are of earlier
+with those changes. The lh_sched, lh_csr and lh_ref rows were measured on
+the RTL of this release. A refresh at its postponement bound now blocks ACT in
+the row picker of lh_sched, which took its slack from +26.0 ps to +1.0 ps. The lh_ecc, lh_rh, lh_phy, lh_map and lh_axi rows are of earlier
 RTL and were not run again on this release.
 
 ### Layout and gate level
