@@ -597,7 +597,7 @@ with its reason. This release misses these targets:
   P2 and P3 of the design review document) are not in this release: a merge
   line kept for the oldest partial write, a claim that survives a forced
   close, and a starvation bound restated per command cost. The bound stated
-  now comes by its formula to 11,463,714 cycles (35.8 ms) for a read at the
+  now comes by its formula to 8,799,557 cycles (27.5 ms) for a read at the
   configuration of `make test-subch_random`, as `lh_sched_starve_chk` prints
   it, which is no latency guarantee that an integrator can use. The forced write run adds to S a write above `RANK_RUN` and two waits
   of 16 cycles, and Q the 32 read rows that an aged write lets pass, which is
