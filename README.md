@@ -446,7 +446,7 @@ ps.
 | lh_map | 880 | 114.2 | 1,031 | 0 | 0 | +1,710.1 | +72.8 | +1,940.7 | +34.7 | `make pnr UNIT=lh_map` |
 | lh_ref | 1,665 | 202.3 | 1,718 | 0 | 0 | +893.9 | +75.7 | +1,058.4 | +33.7 | `make pnr UNIT=lh_ref` |
 | lh_phy | 24,325 and 14 tiles | 4,263.8 | 26,809 | 0 | 0 | +1,046.4 | +23.0 | +1,260.3 | +12.8 | `make pnr UNIT=lh_phy` |
-| lh_csr | 19,693 | 2,736.4 | 19,741 | 0 | 0 | +303.2 | +52.8 | +1,086.7 | +28.0 | `make pnr UNIT=lh_csr` |
+| lh_csr | 21,165 | 2,900.1 | 21,202 | 0 | 0 | +240.5 | +63.9 | +1,126.5 | +32.9 | `make pnr UNIT=lh_csr` |
 | lh_bank | 36,504 | 4,435.6 | 36,493 | 0 | 0 | +266.2 | +83.9 | +759.7 | +32.6 | `make pnr UNIT=lh_bank` |
 | lh_ecc | 38,614 | 5,144.0 | 40,636 | 0 | 0 | +1,002.0 | +89.4 | +1,594.1 | +38.1 | `make pnr UNIT=lh_ecc` |
 
@@ -460,9 +460,9 @@ at 25% and 255 at 22%), so `syn/config.mk` gives lh_phy a core utilization of
 25% and `syn/fastroute_lh_phy.tcl`, which takes 5% off instead. Global routing
 then ends with no overflow, and detailed routing reaches no violation after 22
 passes (11,007 after the first), in 2 h 9 min and 10.9 GB on 4 threads.
-lh_csr closes hold with 152 buffers from the clock tree step (438 endpoints
-before repair), and its detailed routing reaches no violation after 7 passes
-(4,028 after the first) in 15 minutes and 7.3 GB on 4 threads. lh_bank needs
+lh_csr closes hold with 170 buffers from the clock tree step (492 endpoints
+before repair), and its detailed routing reaches no violation after 5 passes
+(4,400 after the first) in 26 minutes and 7.3 GB on 3 threads. lh_bank needs
 no hold buffer, and its detailed routing reaches no violation after 7 passes
 (5,735 after the first) in 34 minutes and 10.7 GB on 3 threads. lh_ecc
 needs no hold buffer either, and its detailed routing reaches no violation
@@ -567,6 +567,17 @@ with its reason. This release misses these targets:
   although a last-level cache would hold its hot set. `top_rh_benign`, which
   scales T and L to its short window, passes with the other three
   generators.
+- Write order at the refresh bound: `top_ref_bound_sb` keeps every port
+  writing eight lines of its own beside same-bank refresh at its shortest
+  accepted interval (238 cycles in the full build) with `POSTPONE` 1, so sets
+  at their postponement bound close their rank with a PREAB again and again.
+  On the third of its three seeds in the full build, `lh_sched_chk` saw a
+  write issue ahead of an older write to the same line, which would leave the
+  older data in the DRAM. The cause has not been traced, and it is not known
+  whether the RTL before the PREAB of a same-bank set shows it, because that
+  RTL breaks the postponement bound of this input first. The first two seeds
+  and the reduced build pass. The test is listed in `dv/known_issues.txt`, and
+  a release needs it passing.
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
   every subchannel and top-level test, but it is not proved. `make formal`
