@@ -485,7 +485,7 @@ Gate-level tests:
 |---|---|---|---|---|
 | lh_map unit testbench (`lh_map_full`) | routed lh_map | Verilator 5.052, ASAP7 cell models | passes | `make gate-lh_map` |
 | reset from X, every control output known for 256 cycles | reduced build, 560,474 cells | Icarus Verilog 13.0 | passes, no unknown control output in 256 cycles, 215 s with the compile | `make gate-reset` |
-| lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052, ASAP7 cell models | passes, 51 s build and 66 s run | `make gate-lh_csr` |
+| lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052, ASAP7 cell models | passes, 72 s run | `make gate-lh_csr` |
 | plain cell models against the stock ones | 201 ASAP7 RVT cells | Verilator 5.052 | passes, no mismatch | `make gate-cells` |
 | top-level mode `random` (256 bursts, 3,366 cycles) | reduced-build RTL with `LH_GATE` | Verilator 5.052 | passes, 153 s build and 1.9 s run | `make gate-top-rtl` |
 | top-level mode `random` | reduced build, 618,780 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, two hierarchical builds killed out of memory (4.8 GB first pass beside the block builds, 12 of 36 blocks verilated), two flat builds of an earlier netlist unfinished after 14 and 35 minutes | `make gate-top` |
