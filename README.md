@@ -578,6 +578,17 @@ with its reason. This release misses these targets:
   RTL breaks the postponement bound of this input first. The first two seeds
   and the reduced build pass. The test is listed in `dv/known_issues.txt`, and
   a release needs it passing.
+- Mitigation at the refresh bound: a same-bank set at its postponement bound
+  now blocks ACT to every bank of its remaining indexes, mitigation ACTs
+  included, until the set completes. A mitigation of such a bank then waits
+  up to three `T_RFCSB` longer than before, past the victim term that
+  `lh_mit_chk` checks (`top_rh_refresh_bound` fails on it), and after the
+  apply of new `ROW_BITS` in `top_rh_map_apply` one of 128 banks saw no
+  sampled mitigation. Both tests passed before this change and are listed in
+  `dv/known_issues.txt`. Letting mitigation ACTs pass the hold, with their
+  time added to the interval rule, or a victim term that counts the hold,
+  would remove the first. Neither is in this release, so the mitigation
+  bound is not met at the refresh bound.
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
   every subchannel and top-level test, but it is not proved. `make formal`
