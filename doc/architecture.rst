@@ -481,402 +481,6 @@ earlier than the next cycle. A bank with mitigation work skips the closing bit
 and is precharged as soon as ``pre_ok`` allows, because ``bank_busy`` already
 masks its CAS readiness.
 
-A refresh that is owed but not at its bound closes only banks without queued
-work, the rank with a PREAB for a REFAB and the banks of the current index for a
-REFSB. A refresh at its bound blocks ACT to every bank that it has still to
-refresh, which is the whole rank for a REFAB and the banks of the current index
-to 3 for a same-bank set (``ref_left``). While one of these banks is open, the
-rank's closing bit is set, so that a PREAB closes the rank and CAS to the rank
-is masked. The PREAB also closes the banks of indexes that the set has already
-refreshed, and every bank of the rank is blocked from ACT while the closing
-bit is set, because a new ACT would hold the PREAB for ``T_RAS``. After the
-PREAB no bank of ``ref_left`` can open again before its refresh, so the rank is
-closed once per refresh and banks of refreshed indexes serve demand at once.
-
-A bank is closed for a miss of the current mode only when no hit of either mode
-is queued to its open row. A bank whose idle timer (``PAGE.IDLE_CLOSE``) has
-expired is closed unless hits of the current mode are queued, or hits of the
-other mode are queued and no miss of the current mode waits for the bank. The
-open-page policy never closes on the idle timer.
-
-A demand ACT claims its row until the column command it was picked for (the
-rule is given in the interface specification, Quality of service). The claim
-masks the idle close and both conflict closes of the bank, and it splits the
-``AGED_ROW_CAS`` stop by kind, so that the claimed kind can still issue. The
-refresh, mitigation and power closes are not masked. The state is kept in the
-row picker:
-
-=========================  =======  ==============================================
-register                   width    content
-=========================  =======  ==============================================
-``act_write_reg``          1        the row pick of the last cycle was a write ACT
-                                    (write mode and a write queue ACT candidate)
-``claim_reg``              BANKS    the bank's open row is claimed
-``claim_write_reg``        BANKS    the claim is for writes
-``aged_free_rq_reg``       BANKS    view: aged read hit that waits on no entry
-``aged_free_merge_reg``    BANKS    view: aged merge read hit that waits on no
-                                    write
-``aged_free_wr_reg``       BANKS    view: aged write hit that waits on no write
-=========================  =======  ==============================================
-
-``claim_reg`` is set from ``cmd0`` when it holds an ACT with ``cmd0_mit`` low,
-which is the cycle after the pick. The set wins over the clear of that cycle,
-because ``bank_open`` is still low then. It is cleared by the close of the
-bank, by a column command of its kind in ``cmd1``, and, once
-``open_settled_reg`` is set, when the read or write hit view of its kind is
-empty or when an aged miss waits and no aged free holder of its kind is queued.
-The aged holder of a read claim is ``aged_free_rq_reg``, or
-``aged_free_merge_reg`` while a merge line is free, and that of a write claim
-is ``aged_free_wr_reg``. The views lag the entries by one cycle, and the
-entries see the new row one cycle after the ACT, so a release that read them
-earlier would drop the claim of every aged opener at once.
-
-The column side reads two closing vectors. ``closing_rd`` and ``closing_wr``
-are the closing bits and mitigation closes of the bank, with the
-``AGED_ROW_CAS`` stop left out for the kind of a live claim (a claim without
-a column command of its kind in ``cmd1``). The read queue and merge reads use
-``closing_rd``, and writes use ``closing_wr``. ``lh_sched_col`` receives
-``hold_rd`` (live write claims) and ``hold_wr`` (live read claims) and selects
-one by the kind of the pick, before the bank lookup. A bank whose hold bit is
-set takes no auto-precharge, under the closed policy as well. Every claim
-term is formed from registers and the ``cmd1`` decode, and the ACT kind is
-taken from the write queue's ACT found bit, so no logic is added between
-``ref_urgent`` and the read queue's ACT pick. The claim costs 321 flops per
-subchannel in the full build and 41 in the reduced build.
-
-The closing logic reads a registered per-bank view of both queues. The bank
-of every entry is decoded once into a one-hot vector, and each view bit is the
-OR over the entries of that bank of one entry class. Ten classes are kept:
-read hits, read misses, aged read misses, write hits, write misses, aged
-write misses, aged hits of either kind and the three aged free hits of the
-claim, where a partial write that waits for its merge read counts as a read.
-Queued work of a bank is the OR of the first four.
-
-After a CAS the bank is kept open when another hit to its row is queued. The
-row picker keeps a count of queued hits per bank, driven by the issue
-register and the insertions instead of by counting the entries of every bank.
-
-=====================================  ==========================================
-event                                  count of the bank
-=====================================  ==========================================
-PRE, PREAB of its rank, RDA or WRA     zero
-ACT                                    entries whose row it opens, plus an
-                                       insertion of that cycle that hits
-insertion of a row hit                 one more for each queue, a cycle
-                                       after the insertion
-RD, RDA, WR or WRA that removed its    one less, a cycle after the pick
-entry (not a merge read)
-=====================================  ==========================================
-
-The row-hit bits of the two insertions are registered per bank before they
-are added, so that the count register is not at the end of the insertion
-path. Every reader adds the registered bits to the count. A close clears the
-bits with the count, and an ACT drops them, because its hits already include
-the entry inserted in the cycle before. An insertion in the cycle of a close
-is never a hit, because its row-hit test sees the close in the issue
-register. The sum therefore equals a count that takes the insertions at once. It still includes
-the entry of the CAS in ``cmd1``, and the bank is kept open when the sum is
-two or more, or three or more while ``cmd1`` holds a CAS that removed an
-entry of the bank. A write dropped
-after an uncorrectable merge read is not subtracted, so the count of its bank
-stays one high until the bank closes, which only keeps the page open longer.
-
-Mitigation ACTs come from ``lh_mit`` in its request order. Among the banks
-with mitigation work, the PRE goes to the lowest bank index with ``pre_ok``.
-
-Queue compare arrays
-~~~~~~~~~~~~~~~~~~~~
-
-Every compare array of the queues serves a rule in every cycle in which it
-can change an entry. Line compares are made only against the request being
-inserted, and their results are held as registered dependency bits and
-indices. Two arrays are placed ahead of the insertion arbiters instead of
-behind them. The row hit of a new read is looked up for the request that every
-port offers (its first open hold slot or its VOQ head) and for the scrub read,
-and the grant selects one result. The scrub write-back has its own line
-compares, so that ``scrub_wr_ready`` does not wait for the insertion mux.
-
-==========================  ===================  =================================
-array                       size                 needed for
-==========================  ===================  =================================
-read insertion against      64 line compares     rule 6 (older read of the line,
-the read queue                                   its index, class inheritance)
-read insertion against      32 line compares     rule 2 (read waits for the
-the write queue                                  youngest write to its line)
-write insertion against     32 line compares     rule 3 (write order)
-the write queue
-scrub write-back against    32 line compares     rule 7 (a port write to the
-the write queue                                  line is queued)
-read offers and scrub       5 bank and row       row hit of the new read entry
-read                        lookups with
-                            ``cmd0`` and
-                            ``cmd1``
-youngest match              64 x 64, 2 x 32 x    indices of rules 2, 3 and 6
-                            32 AND-OR
-row hit update              96 bank and row      registered row-hit bits for the
-                            compares with        single-cycle pick
-                            ``cmd0``, 96 bank
-                            compares with
-                            ``cmd1``
-dependency release          64 x 2 and 32 x 2    rules 2 and 3 (release by CAS or
-                            index compares,      drop), rule 6
-                            64 x 1
-urgency chain               32 index decoders    rule 2 (urgency of older writes
-                                                 of the line)
-age counters                96 of 16 bits        age cap
-pick precedence             2 x 2,016 and        the five picks, with readiness
-                            3 x 496 pair orders  only in their last AND-OR
-==========================  ===================  =================================
-
-The read queue has an age matrix of 64 entries and the write queue one of 32.
-Only the pairs of distinct entries with the lower index first are stored
-(2,016 and 496 flops), and the other half is read as their complement. Every
-user of the matrix masks it with valid entries, so the bits of invalid
-entries are never read. Cell counts of each unit are in the synthesis table
-below.
-
-ECC and reliability
--------------------
-
-Decoder
-~~~~~~~
-
-``lh_ecc_dec`` takes one burst per cycle in two register stages. The first
-computes the two syndromes of each codeword and, for every device, whether the
-syndromes match a single error there (S1 = S0 · α^(9-d)). It also registers the
-erasure mask, a one-hot of the marked device of the read's rank, or all ones
-when the rank has no mark in force. The second stage ANDs the location bits with
-the mask. A codeword with a nonzero syndrome and no remaining location bit is
-uncorrectable, and so is a burst whose remaining location bits name more than
-one device. Otherwise the symbol at the located device is corrected by S0. With
-a mark at p this is exactly the erasure decode: S0 is the erasure value, and
-the location test at p is the check that the second syndrome leaves no other
-error. The mask costs one AND gate in the second stage, which keeps the
-decoder at two stages for 320 MHz.
-
-Read address pipe
-~~~~~~~~~~~~~~~~~
-
-The decoder needs the rank of each read, and the error log its bank group,
-bank, row and column. ``lh_ecc_addr`` captures them when an RD or RDA is in the
-column slot of the issue register. The rank, bank group, bank and column come
-from the command word and the row from ``lh_bank``'s open row of that bank,
-which the RD's bank keeps until its PRE. The record is written into a 64-word
-``lh_ram_1r1w`` at a free-running 6-bit time plus RL and read at the time, so
-that it leaves the RAM in the cycle ``lh_phy`` presents the burst (RL + 1 cycles
-after the RD). This holds for reads completed by a PHY read error too, because
-``lh_phy`` completes every read at its scheduled cycle. RL changes only at a
-timing apply, when no read is in flight.
-
-Events and marks
-~~~~~~~~~~~~~~~~
-
-``lh_ecc`` sends one ECC event record per corrected, erasure-corrected or
-uncorrectable burst (not for a burst completed by a PHY read error), in the
-cycle its return leaves the decoder. ``lh_csr_ras`` takes the records of both
-subchannels without a register stage. In that cycle it counts erasure
-corrections, updates the automatic marking counter of the record's rank and
-device, sets a mark when the counter reaches the threshold, and writes the log.
-The marks go from ``lh_csr_ras`` straight to every ``lh_ecc``, which selects the
-mark of the read's rank at the decoder input. The resulting latencies are the
-ones the interface specification gives: a mark written in cycle n applies to
-bursts on ``m_phyS_rdata`` from cycle n, an automatic mark from three cycles
-after the burst that made it, and an event is readable four cycles after its
-burst.
-
-Each subchannel has 2 × 10 counters of 8 bits, one per rank and device. Only
-the counter that a record names is incremented, so each cycle compares one
-incremented value per subchannel with the threshold.
-
-Patrol scrub (lh_scrub)
-~~~~~~~~~~~~~~~~~~~~~~~
-
-One ``lh_scrub`` per subchannel sits in ``lh_subch``. It holds the line index,
-an interval counter and one outstanding line: its decoded address, its state
-(idle, read requested, read issued, write pending), a dirty bit and the
-corrected data.
-
-The line index is split into a decoded address by fixed shifts of
-``cfg_map_row_bits`` and ``cfg_map_two_ranks``, which the scrub also compares
-with the values of its pass to restart after a map apply. The interval counter
-counts while ``run`` is high, ``cfg_scrub_enable`` is set and ``pause`` is low.
-When it reaches the interval and no line is outstanding, the scrub raises its
-read request to the scheduler.
-
-While a line is outstanding the scrub watches the column slot of the issue
-register, as ``lh_ecc_addr`` does, and sets the dirty bit on any WR or WRA to
-its line. Its own write-back issues only after the line has completed, so every
-WR that it sees is a port write. The scrub return from ``lh_ecc`` brings the
-corrected line and its outcome. A clean or uncorrectable line completes there. A
-corrected line whose dirty bit is clear raises the write-back request, and one
-whose dirty bit is set is dropped. A WR to the line seen while the request
-waits withdraws it, so ``scrub_wr_valid`` can fall without ready. The scheduler
-drops the write-back at insertion if its write queue holds a write to the line
-or its issue register holds a WR or WRA to it, because that write issues
-first. Together these drop every write-back that a port write issues ahead of,
-and a port write inserted later issues after the write-back under ordering
-rule 3.
-
-The scheduler gives the scrub an insertion port of its own, with the ports
-below, named as seen from ``lh_sched``. A scrub read enters the read queue
-through the same insertion mux as a port read, so it takes its write
-dependency and read ordering the same way, and a scrub write-back enters the
-write queue ahead of any read inserted in the same cycle. Queue entries carry a
-scrub bit, which keeps them out of the port occupancy counts. ``lh_sched`` forms
-the read tag of a scrub read (kind scrub, slot and port zero) when it issues.
-The write queue compares the write-back's address with every valid entry on its
-own comparators, so the drop decision does not lengthen the path from the port
-arbiter.
-
-=====================  =====  =====  ===============================================
-port                   dir    width  meaning
-=====================  =====  =====  ===============================================
-scrub_rd_valid         in     1      a scrub read waits for insertion
-scrub_rd_addr          in     31     its decoded address
-scrub_rd_ready         out    1      inserted this cycle, port reads are held
-                                     back while scrub_rd_valid is high
-scrub_wr_valid         in     1      a scrub write-back waits for insertion
-scrub_wr_addr          in     31     its decoded address
-scrub_wr_data          in     512    the corrected line, held while valid and in
-                                     the cycle after ready
-scrub_wr_ready         out    1      taken this cycle (inserted or dropped), port
-                                     writes are held back while scrub_wr_valid
-                                     is high
-=====================  =====  =====  ===============================================
-
-Scrub entries have class 0, no port and no port cap. A scrub write-back is a
-full-line write, so it takes no merge read, and its data is written into the
-write data RAM from ``scrub_wr_data`` in the cycle after it is taken, as port
-data is. Neither valid depends on ready. A scrub read is taken only when the
-read queue has a free entry, and a write-back is taken when it is dropped or
-when the write queue has a free entry.
-
-Its other ports are ``clk``, ``rst_n``, ``run`` (``CTRL.ENABLE``, the
-subchannel's init done and no apply pending), ``pause`` (tied low in
-``lh_top`` until the power manager drives it), ``cfg_scrub_enable``,
-``cfg_scrub_interval``, ``cfg_map_row_bits``, ``cfg_map_two_ranks``, ``cmd1``
-and ``bank_row`` as ``lh_ecc`` has them, the scrub return of ``lh_ecc``
-(``scrub_valid``, ``scrub_data``, ``scrub_outcome`` with the codes of the event
-type, 0 for clean), ``pass_event`` and ``idle`` (no line outstanding).
-``idle`` is part of the subchannel's ``idle``, so an apply waits until the
-outstanding scrub line has completed. Without it a timing apply could change
-RL under a scrub read in flight, because a scrub read has no port to hold the
-block busy.
-
-Clock gating and reset
-----------------------
-
-Every clock-gate enable is the group's registered busy state ORed with every
-input that it can accept in the same cycle, and with the active reset. A reset
-of 16 cycles therefore clocks every gated flop.
-
-Unit ports
-----------
-
-Subchannel-indexed vectors have ``LH_SUBCH`` slices, subchannel s in slice s.
-Single-bit subchannel fields are one bit wide in both builds and zero in the
-reduced build.
-
-lh_map
-~~~~~~
-
-======================  =====  =====  ==============================================
-port                    dir    width  meaning
-======================  =====  =====  ==============================================
-clk, rst_n              in     1
-cfg_row_bits            in     5      active ``MAP_CFG.ROW_BITS``
-cfg_two_ranks           in     1      active ``MAP_CFG.TWO_RANKS``
-cfg_col_low             in     3      active ``MAP_CFG.COL_LOW``
-cfg_xor                 in     112    masks, 16 bits each, from bit 0: sub, rank,
-                                      bg0, bg1, bg2, bank0, bank1
-in_valid                in     1      a line address to decode
-in_line                 in     34     line address (byte address bits 39:6)
-out_valid               out    1      ``in_valid`` two cycles later
-out_sub                 out    1      subchannel
-out_addr                out    31     decoded address record
-out_decerr              out    1      out of range (other outputs then unused)
-======================  =====  =====  ==============================================
-
-Each port has two ``lh_map`` instances, lane 0 for reads and lane 1 for
-writes, so that it can split one read line and one write line in the same
-cycle. On the ``lh_axi`` map ports, lane k is in slice k.
-
-The first stage registers the column, the row, the sub-bank, the base bits of
-the hashed fields, their row parities and the bits above the row. The second
-stage XORs base and parity and registers the record and the range check. The
-bank and column bits sit in the nine line bits between bg and rank in each of
-the five ``COL_LOW`` placements, and a five-way mux on ``cfg_col_low`` picks
-one in the first stage. The row parity does not depend on ``COL_LOW``, so the
-placement adds one mux level to the base bits and the column only. A
-``cfg_col_low`` above 4 selects the placement of 0, but it never becomes
-active because the apply refuses it.
-
-``lh_map_check`` is a combinational module with the same ``cfg_*`` inputs and
-one output, ``valid``, that is high when the map is valid by the rule of the
-interface specification.
-
-lh_csr
-~~~~~~
-
-The register block has the APB port (``s_apb_*``) and the following.
-
-=============================  =====  =====  =======================================
-port                           dir    width  meaning
-=============================  =====  =====  =======================================
-clk, rst_n                     in     1
-init_done                      in     SUB    per subchannel
-quiescent                      in     1      no transaction in any port or queue
-ecc_ce_event, ecc_ue_event     in     SUB    one-cycle pulses per event
-phy_err_event                  in     SUB    one-cycle pulse per PHY read error
-ecc_event_valid                in     SUB    an ECC event record
-ecc_event                      in     -      39 bits per subchannel
-scrub_pass_event               in     SUB    a scrub pass completed
-mark_valid                     out    -      VALID of each mark, SUB x RANKS,
-                                             subchannel major
-mark_device                    out    -      DEVICE of each mark, 4 bits each
-cfg_scrub_enable               out    1
-cfg_scrub_interval             out    24
-ctrl_enable                    out    1      ``CTRL.ENABLE``
-apply_pending                  out    1      any apply waits (ports stop admitting)
-irq                            out    1
-cfg_map_row_bits               out    5      active map
-cfg_map_two_ranks              out    1
-cfg_map_col_low                out    3
-cfg_map_xor                    out    112
-cfg_t_rcd .. cfg_t_rank        out    8      active timing, one port per register:
-                                             t_rcd, t_rp, t_ras, t_rc, t_rrd_s,
-                                             t_rrd_l, t_ccd_s, t_ccd_l, t_faw,
-                                             t_wtr_s, t_wtr_l, t_rtw, t_rtp, t_wr,
-                                             t_rank
-cfg_t_rfc1, cfg_t_rfcsb        out    10
-cfg_t_refi, cfg_t_refi2        out    16
-cfg_ref_fgr, cfg_ref_sb_en     out    1
-cfg_ref_postpone               out    4
-cfg_ref_pullin                 out    4
-cfg_timing_epoch               out    1
-cfg_lat_rl, cfg_lat_wl         out    6
-cfg_wm_high, cfg_wm_low        out    6
-cfg_age_cap, cfg_ins_age_cap   out    16
-cfg_rank_run                   out    8
-cfg_port_cap_rd                out    7
-cfg_port_cap_wr                out    6
-cfg_page_policy                out    2
-cfg_page_idle_close            out    16
-cfg_qos_map                    out    32
-cfg_throttle_interval          out    16
-cfg_throttle_force             out    4
-=============================  =====  =====  =======================================
-
-The decode, the lock and error rules and every write act in the access cycle,
-the first cycle of the APB access phase (``PSEL`` and ``PENABLE`` high with
-``PREADY`` low). The read data, the error and ``PREADY`` are registered at its
-end and driven in the second cycle, which is the one wait state of every
-access. No path runs from an APB input to an APB output.
-
-Counters count an event in the cycle after its pulse. The apply takes place in
-the cycle after ``quiescent`` is seen high with an apply pending, and the
-active outputs change in the cycle after that.
-
 The interval rule of a timing apply is split over two cycles to keep its
 compares and adders off the path from the APB inputs to the active registers.
 In every cycle the larger of the active and the shadow value of each timing

@@ -191,12 +191,15 @@ specification. A test marked failing is in the known-issues list.
        interval of 64 (``T_RFC1`` above ``T_REFI``) was accepted as well.
      - missed bound
      - A timing apply is refused unless its interval holds the refresh and
-       the close of a bank (T_CLOSE in the interface specification, Apply).
-       A refresh at its bound closes the banks of all its remaining indexes
-       with one PREAB and blocks ACT to them until it issues.
-     - ``subch_ref_edge_sb`` to ``subch_ref_edge_sb3``,
-       ``subch_ref_edge_ab``, ``subch_ref_edge_ab2``, assertions
-       ``a_urgent_no_act`` and ``a_check_interval_fits``
+       the close of a bank (T_CLOSE in the interface specification, Apply),
+       which mends the idle case. The same-bank case under traffic is not
+       mended: a set at its bound that closed its rank with a PREAB and held
+       ACT off its remaining indexes kept the bound, but cost the sequential
+       and random bandwidth targets 7 and 11 points, delayed mitigations past
+       their bound and was taken out again.
+     - ``top_ref_bound_ab``, ``subch_ref_edge_ab``, ``subch_ref_edge_ab2``,
+       ``a_check_interval_fits``; ``top_ref_bound_sb`` and
+       ``subch_ref_edge_sb`` to ``subch_ref_edge_sb3`` (failing)
    * - 17
      - A timing apply lowers ``T_WR`` from 255 to 1 and ``T_REFI`` to 64 at
        ``POSTPONE`` 1, just after a write issued under the old ``T_WR``. The
@@ -220,9 +223,8 @@ specification. A test marked failing is in the known-issues list.
        takes 64 row-slot cycles beside the REFSB, more than the margin of
        the rule.
      - missed bound
-     - A refresh at its bound closes its rank with one PREAB, and until then
-       the rank takes no ACT and no new column command.
-     - ``subch_ref_edge_sb`` to ``subch_ref_edge_sb3``, ``top_ref_bound_sb``
+     - None in this release, because the hold of row 16 is not built.
+     - ``top_ref_bound_sb`` (failing)
    * - 20
      - An apply leaves same-bank refresh with a set in progress and a
        ``T_REFI2`` that only the new mode's rule checked. The set is

@@ -524,7 +524,7 @@ the registers as programmed:
    Q = AGE_CAP + (64 + 2 · 32) (AGED_ROW_CAS + 3) S
    A = 5 (INS_AGE_CAP + Q) for a read, INS_AGE_CAP + Q for a write
    X = T_CSL + T_CPDED + T_XS + T_XS_DLL + T_XP
-   R = 4 T_RFCSB + T_CLOSE with same-bank refresh, else T_RFC1 + T_CLOSE
+   R = 4 (T_RFCSB + T_RP + T_RAS) with same-bank refresh, else T_RFC1 + T_RP + T_RAS
    I = T_REFI2 in fine-granularity mode, else T_REFI, divided by the refresh rate
    W = (A + Q + X + 2 (REF_CTRL.POSTPONE + 2) R) I / (I - 2 R)
 
@@ -558,11 +558,7 @@ The terms are derived as follows.
   once there is room.
 * X covers one self-refresh or power-down exit.
 * A refresh closes its target and holds it for at most R cycles per interval,
-  with T_CLOSE as in `Apply`_. A refresh that is not at its postponement bound
-  closes only banks without queued work. One at its bound closes every bank
-  that it has still to refresh (for a same-bank set, those of all its remaining
-  indexes) and holds them until it issues, which takes at most one close and
-  its own refresh time. A rank owes at most
+  where a same-bank set may hit four served banks in turn. A rank owes at most
   ``REF_CTRL.POSTPONE`` + 2 + W/I refreshes in W cycles, and solving W = A + Q + X +
   2 (``POSTPONE`` + 2 + W/I) R for the two ranks gives the last line.
 
@@ -1197,8 +1193,8 @@ N_MIT the largest number of banks of the subchannel with mitigation work in
 that time, and R the cost of refresh. Each REFAB of the bank's rank in that
 time adds 2 · (T_RFC1 + T_RP + T_RAS + T_WR + 8) + T_FAW to R, each REFSB
 of the bank's index adds 2 · (4 · T_RFCSB + T_RP + T_RAS + T_WR + 8) + T_FAW,
-and each PREAB of the bank's rank for a same-bank set at its postponement
-bound adds 2 · (T_RP + T_RAS + T_WR + 8) + T_FAW.
+and each PREAB of the bank's rank for a refresh at its postponement bound
+adds 2 · (T_RP + T_RAS + T_WR + 8) + T_FAW.
 Every other REFAB, REFSB or PREAB of the subchannel adds 3 + T_RRD_S +
 T_RRD_L + T_FAW. The timing values are those programmed, in controller
 cycles, and T_RRD_S is at least 1.
@@ -1241,10 +1237,7 @@ D adds these up: the own timing, 4 · N for the PREs and ACTs counted by N,
 the held cycles and as many PREs of passes (2 · H), and 2 for the issue
 register cycle of X's own PRE and the cycle of X's own widening trigger, in
 which X is not offered. A refresh of X's rank or of X's index holds X through
-the closing of its banks and tRFC. A same-bank set at its bound holds X from
-its PREAB, so the REFSB of up to three lower indexes can come before the one
-of X's index, and its PREAB closes X even when X's index has already been
-refreshed. The banks that pass X during that time can
+the closing of its banks and tRFC. The banks that pass X during that time can
 fill the four-activate window, which costs one more ``T_FAW`` after it, and
 their PREs are again no more than its cycles. Any other refresh command or
 PREAB takes the row slot for one cycle and masks the ACTs of its rank in the
@@ -1405,13 +1398,9 @@ refreshes issued since then (a complete set of four REFSB counts as one). A
 rank must always have D(t) - R(t) at most ``REF_CTRL.POSTPONE`` and R(t) - D(t)
 at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
 normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
-its postponement bound blocks ACT to every bank that it has still to refresh
-until it issues. These are the banks of the rank for a REFAB and the banks of
-the current index to index 3 for a same-bank set, so the set is completed
-without waiting again for banks that demand ACTs opened. While one of those
-banks is open, the rank is closed with a PREAB, and until the PREAB the rank
-takes no ACT and no new column command (one already chosen still issues).
-The interval rule of `Apply`_ lets such a refresh issue within one interval.
+its postponement bound blocks ACT to its target banks until it issues. For a
+REFAB these are the banks of the rank, and for a REFSB the banks of its
+index.
 
 A timing apply carries each rank's D(t) - R(t) over, converted at two
 fine-granularity refreshes per normal refresh when it changes

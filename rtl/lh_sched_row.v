@@ -217,42 +217,26 @@ module lh_sched_row #(
   wire [BANKS-1:0] aged_miss_reg = aged_miss_rd_reg | aged_miss_wr_reg;
 
   // refresh targets
-  reg [RANKS-1:0] rank_closing_reg;
   reg [BANKS-1:0] ref_block;
   reg [BANKS-1:0] ref_close;
   reg [RANKS-1:0] rank_work;
   reg [RANKS-1:0] rank_open;
   reg [RANKS-1:0] ref_ready;
   reg [RANKS-1:0] rank_close_next;
-  reg [RANKS-1:0] rank_left_open;
-  reg [BANKS-1:0] ref_left;
   reg [3:0] single_ok;
 
-  // banks that the refresh of the rank has still to refresh
-  always @* begin
-    for (b = 0; b < BANKS; b = b + 1) begin
-      r = b / `LH_BANKS;
-      ref_left[b] = ~ref_sb[r] | (b[1:0] >= ref_sb_bank[r*2+:2]);
-    end
-  end
-
-  // A refresh at its bound closes its rank with a PREAB while a bank it has still to refresh is
-  // open, and meanwhile no bank of the rank takes an ACT, to keep the PREAB from waiting for a
-  // new T_RAS. After the PREAB only the banks of indexes already refreshed can reopen.
   always @* begin
     for (r = 0; r < RANKS; r = r + 1) begin
       rank_work[r] = |work_reg[r*`LH_BANKS+:`LH_BANKS];
       rank_open[r] = |bank_open[r*`LH_BANKS+:`LH_BANKS];
-      rank_left_open[r] = |(bank_open[r*`LH_BANKS+:`LH_BANKS] & ref_left[r*`LH_BANKS+:`LH_BANKS]);
       single_ok = refsb_ok[r*4+:4];
       ref_ready[r] = ref_sb[r] ? single_ok[ref_sb_bank[r*2+:2]] : refab_ok[r];
-      rank_close_next[r] = ((ref_urgent[r] & rank_left_open[r]) |
-                            (rank_open[r] & ~ref_sb[r] & ref_due[r] & ~rank_work[r])) &
+      rank_close_next[r] = rank_open[r] & ~ref_sb[r] & (ref_urgent[r] | (ref_due[r] & ~rank_work[r])) &
           ~(row_preab & row_rank == r[0]);
     end
     for (b = 0; b < BANKS; b = b + 1) begin
       r = b / `LH_BANKS;
-      ref_block[b] = ref_urgent[r] & (ref_left[b] | rank_closing_reg[r]);
+      ref_block[b] = ref_urgent[r] & (~ref_sb[r] | (b[1:0] == ref_sb_bank[r*2+:2]));
       ref_close[b] = ref_sb[r] & (b[1:0] == ref_sb_bank[r*2+:2]) &
           (ref_urgent[r] | (ref_due[r] & ~work_reg[b]));
     end
@@ -265,6 +249,7 @@ module lh_sched_row #(
   reg [BANKS-1:0] auto_closed_reg;
   reg [BANKS-1:0] conflict_close_reg;
   reg [BANKS-1:0] closing_reg;
+  reg [RANKS-1:0] rank_closing_reg;
   reg [BANKS-1:0] want_close;
   reg [BANKS-1:0] open_settled_reg;
   reg [BANKS-1:0] conflict_close;

@@ -179,7 +179,7 @@ module lh_sched_chk #(
                    !rank_closing_q[col_rank])
   else $error("lh_sched_chk: CAS to a bank closing for its kind");
 
-  // no ACT to a bank that a refresh at its bound has still to refresh
+  // no ACT to a target bank of a refresh at its bound
   logic [RANKS-1:0] ref_urgent_q;
   logic [RANKS-1:0] ref_sb_q;
   logic [RANKS*2-1:0] ref_sb_bank_q;
@@ -192,8 +192,8 @@ module lh_sched_chk #(
   a_urgent_no_act :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (row_op == `LH_OP_ACT) && ref_urgent_q[row_rank] |->
-                   ref_sb_q[row_rank] && int'(row_bank % 4) < int'(ref_sb_bank_q[row_rank*2+:2]))
-  else $error("lh_sched_chk: ACT to bank %0d that the urgent refresh of rank %0d has still to refresh",
+                   ref_sb_q[row_rank] && int'(row_bank % 4) != int'(ref_sb_bank_q[row_rank*2+:2]))
+  else $error("lh_sched_chk: ACT to bank %0d that the urgent refresh of rank %0d targets",
               row_bank, row_rank);
 
   // row claim model

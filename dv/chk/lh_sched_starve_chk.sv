@@ -26,7 +26,6 @@ module lh_sched_starve_chk (
     input logic                          cfg_ref_sb_en,
     input logic [3:0]                    cfg_ref_postpone,
     input logic [1:0]                    rate,
-    input logic [7:0]                    cfg_t_pd,
     input logic [7:0]                    cfg_t_xp,
     input logic [7:0]                    cfg_t_cpded,
     input logic [7:0]                    cfg_t_csl,
@@ -78,7 +77,6 @@ module lh_sched_starve_chk (
   longint exit_time;
   longint ref_loss;
   longint ref_interval;
-  longint ref_close;
   longint rd_bound;
   longint wr_bound;
   logic bound_defined;
@@ -96,11 +94,8 @@ module lh_sched_starve_chk (
     rd_head = (HoldSlots + 1) * (longint'(cfg_ins_age_cap) + queue_bound);
     wr_head = longint'(cfg_ins_age_cap) + queue_bound;
     exit_time = longint'(cfg_t_csl) + cfg_t_cpded + cfg_t_xs + cfg_t_xs_dll + cfg_t_xp;
-    ref_close = longint'(cfg_t_pd > cfg_t_cpded ? cfg_t_pd : cfg_t_cpded) + cfg_t_xp + cfg_t_rp + 16;
-    if (cfg_t_ras >= cfg_t_wr && cfg_t_ras >= cfg_t_rtp) ref_close += cfg_t_ras;
-    else ref_close += cfg_t_wr >= cfg_t_rtp ? cfg_t_wr : cfg_t_rtp;
-    ref_loss = (cfg_ref_fgr && cfg_ref_sb_en) ? 4 * longint'(cfg_t_rfcsb) + ref_close :
-        longint'(cfg_t_rfc1) + ref_close;
+    ref_loss = (cfg_ref_fgr && cfg_ref_sb_en) ? 4 * (longint'(cfg_t_rfcsb) + cfg_t_rp + cfg_t_ras) :
+        longint'(cfg_t_rfc1) + cfg_t_rp + cfg_t_ras;
     ref_interval = longint'(cfg_ref_fgr ? cfg_t_refi2 : cfg_t_refi) >> rate;
     bound_defined = ref_interval > 2 * ref_loss;
     rd_bound = bound_defined ? with_refresh(rd_head + queue_bound + exit_time) : 0;
@@ -283,7 +278,6 @@ bind lh_subch lh_sched_starve_chk u_lh_sched_starve_chk (
     .cfg_ref_sb_en(cfg_ref_sb_en),
     .cfg_ref_postpone(cfg_ref_postpone),
     .rate(rate),
-    .cfg_t_pd(cfg_t_pd),
     .cfg_t_xp(cfg_t_xp),
     .cfg_t_cpded(cfg_t_cpded),
     .cfg_t_csl(cfg_t_csl),

@@ -69,9 +69,7 @@ reset, which `lh_top` registers once for each unit instance.
   timing apply carries each rank's refresh balance over, converted when the
   mode changes, and a same-bank set in progress is completed in index order
   across it. A timing apply is refused when an interval cannot hold one
-  refresh and the close of the rank's banks, and a refresh at its
-  postponement bound holds ACT off every bank that it has still to refresh,
-  so the postponement bound holds for every timing set that an apply takes.
+  refresh and the close of the rank's banks.
 - RS(10,8) chipkill ECC over GF(2^8), eight codewords per burst, correcting one
   symbol per codeword, with a cross-codeword device check. A device marked
   failed, by software or automatically after a programmed number of corrected
@@ -413,7 +411,7 @@ machine (3.8 GB).
 | cells and area, full build | none set | 1,424,458 cells, 204,519.3 um2 with 270 tiles | `make synth` |
 | worst setup slack, reduced build | 0 or more | +221.0 ps, no failing endpoint, before the starvation changes (not timed since) | `make synth LH_BUILD=reduced` |
 | cells and area, reduced build | none set | 561,419 cells, 87,700.5 um2 (560,474 cells and 87,568.0 um2 before the starvation changes) | `make synth LH_BUILD=reduced` |
-| lh_sched, one copy | 0 or more | +1.0 ps, no failing endpoint; 380,923 cells, 43,223.9 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | 0 or more | +26.0 ps, no failing endpoint; 380,678 cells, 43,198.0 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | 0 or more | +217.4 ps; 128,438 cells, 14,863.9 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_bank, one copy | 0 or more | +502.7 ps; 35,429 cells, 4,242.0 um2 | `make synth-unit UNIT=lh_bank` |
 | lh_csr | 0 or more | +306.5 ps; 21,433 cells, 2,844.5 um2 | `make synth-unit UNIT=lh_csr` |
@@ -429,8 +427,7 @@ the RTL just before the scheduler's starvation changes, which touch lh_sched
 only, and gave the same figures (the full build in 1 h 23 min and 4.4 GB
 beside other jobs). The full and reduced builds have not been synthesized
 with those changes. The lh_sched, lh_csr and lh_ref rows were measured on
-the RTL of this release. A refresh at its postponement bound now blocks ACT in
-the row picker of lh_sched, which took its slack from +26.0 ps to +1.0 ps. The lh_ecc, lh_rh, lh_phy, lh_map and lh_axi rows are of earlier
+the RTL of this release. The lh_ecc, lh_rh, lh_phy, lh_map and lh_axi rows are of earlier
 RTL and were not run again on this release.
 
 ### Layout and gate level
@@ -567,28 +564,20 @@ with its reason. This release misses these targets:
   although a last-level cache would hold its hot set. `top_rh_benign`, which
   scales T and L to its short window, passes with the other three
   generators.
-- Write order at the refresh bound: `top_ref_bound_sb` keeps every port
-  writing eight lines of its own beside same-bank refresh at its shortest
-  accepted interval (238 cycles in the full build) with `POSTPONE` 1, so sets
-  at their postponement bound close their rank with a PREAB again and again.
-  On the third of its three seeds in the full build, `lh_sched_chk` saw a
-  write issue ahead of an older write to the same line, which would leave the
-  older data in the DRAM. The cause has not been traced, and it is not known
-  whether the RTL before the PREAB of a same-bank set shows it, because that
-  RTL breaks the postponement bound of this input first. The first two seeds
-  and the reduced build pass. The test is listed in `dv/known_issues.txt`, and
-  a release needs it passing.
-- Mitigation at the refresh bound: a same-bank set at its postponement bound
-  now blocks ACT to every bank of its remaining indexes, mitigation ACTs
-  included, until the set completes. A mitigation of such a bank then waits
-  up to three `T_RFCSB` longer than before, past the victim term that
-  `lh_mit_chk` checks (`top_rh_refresh_bound` fails on it), and after the
-  apply of new `ROW_BITS` in `top_rh_map_apply` one of 128 banks saw no
-  sampled mitigation. Both tests passed before this change and are listed in
-  `dv/known_issues.txt`. Letting mitigation ACTs pass the hold, with their
-  time added to the interval rule, or a victim term that counts the hold,
-  would remove the first. Neither is in this release, so the mitigation
-  bound is not met at the refresh bound.
+- Same-bank refresh at its postponement bound under traffic: a set at its
+  bound blocks ACT only to the banks of its current index, so at the shortest
+  `T_REFI2` that the interval rule accepts, demand ACTs can open banks of its
+  later indexes and hold them for `T_RAS`, and the rank passes `POSTPONE`
+  (`top_ref_bound_sb`, `top_reduced_ref_bound_sb` and `subch_ref_edge_sb` to
+  `subch_ref_edge_sb3`, listed). A set at its bound that closed its rank with
+  a PREAB and held ACT off all its remaining indexes kept the bound in those
+  tests, but it cost `top_seq_bw` and `top_rand_bw` their targets (89.2% and
+  61.1%), delayed mitigation ACTs past the bound that `lh_mit_chk` checks
+  (`top_rh_refresh_bound`), left one bank without a sampled mitigation in
+  `top_rh_map_apply`, and on one seed of `top_ref_bound_sb` a write issued
+  ahead of an older write to its line (cause not traced). It is not in this
+  release. Normal and fine-granularity REFAB keep the bound at the edge of
+  the rule (`top_ref_bound_ab`, `subch_ref_edge_ab`, `subch_ref_edge_ab2`).
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
   every subchannel and top-level test, but it is not proved. `make formal`
@@ -619,7 +608,7 @@ with its reason. This release misses these targets:
   P2 and P3 of the design review document) are not in this release: a merge
   line kept for the oldest partial write, a claim that survives a forced
   close, and a starvation bound restated per command cost. The bound stated
-  now comes by its formula to 8,799,557 cycles (27.5 ms) for a read at the
+  now comes by its formula to 11,463,714 cycles (35.8 ms) for a read at the
   configuration of `make test-subch_random`, as `lh_sched_starve_chk` prints
   it, which is no latency guarantee that an integrator can use. The forced write run adds to S a write above `RANK_RUN` and two waits
   of 16 cycles, and Q the 32 read rows that an aged write lets pass, which is
