@@ -731,22 +731,27 @@ and ``IRQ_STATUS.APPLY_REFUSED`` are set. A valid apply clears its refused bit.
 Timing values are checked as follows: every ``T_`` value must be at least 1,
 WL 4 to 16 and RL at least 2, ``T_REFI`` and ``T_REFI2`` at least 64,
 ``REF_CTRL.POSTPONE`` and ``REF_CTRL.PULLIN`` 1 to 4 in normal mode and 1 to 8
-in fine-granularity mode, and the refresh interval must hold one refresh and
-the close of the rank's banks. With
+in fine-granularity mode, and the refresh interval must hold one refresh with
+the closes of the banks that it refreshes. With
 
 .. code-block:: text
 
-   T_CLOSE = max(T_PD, T_CPDED) + T_XP + max(T_RAS, T_WR, T_RTP) + T_RP + 16
+   T_PDX   = max(T_PD, T_CPDED) + T_XP
+   T_CLOSE = T_PDX + max(T_RAS, T_WR, T_RTP) + T_RP + 16
+   T_SB    = max(T_RFCSB, max(T_RAS, T_WR, T_RTP) + T_RP) + 16
 
 that is ``T_REFI`` at least ``T_RFC1`` + T_CLOSE in normal mode, ``T_REFI2``
 at least ``T_RFC1`` + T_CLOSE in fine-granularity mode without same-bank
-refresh, and ``T_REFI2`` at least 4 ``T_RFCSB`` + T_CLOSE with same-bank
-refresh. An apply that enters same-bank refresh from another mode needs
-``T_REFI2`` at least max(``T_RFC1``, ``T_RFCSB``) + 3 ``T_RFCSB`` + T_CLOSE,
+refresh, and ``T_REFI2`` at least T_PDX + 4 T_SB with same-bank refresh. A
+REFSB at its postponement bound blocks ACT only to the banks of its own index,
+so the banks of the next index can be opened while it waits. T_SB gives each
+REFSB of a set the close of those banks or ``T_RFCSB`` after the REFSB before
+it, whichever is longer. An apply that enters same-bank refresh from another
+mode needs ``T_REFI2`` at least T_PDX + max(``T_RFC1`` + 16, T_SB) + 3 T_SB,
 because its first REFSB can wait ``T_RFC1`` for the last REFAB, and an apply
-that leaves same-bank refresh needs ``T_REFI2`` at least 4 ``T_RFCSB`` +
-T_CLOSE too, because a set in progress is completed at that interval (see
-`Refresh`_). The interval must also be at least ``T_XS`` + 16, so that the
+that leaves same-bank refresh needs ``T_REFI2`` at least T_PDX + 4 T_SB too,
+because a set in progress is completed at that interval (see `Refresh`_). The
+interval must also be at least ``T_XS`` + 16, so that the
 first refresh after a self-refresh exit issues within two intervals. Each
 timing value in these sums is the larger of its active and
 its new value, because a command issued before the apply keeps its old
@@ -1142,7 +1147,8 @@ to a bank is also held while the free entries of its queue are fewer than the
 demand ACTs to that bank whose counting is not yet complete plus one, so that
 every trigger finds room. Nothing is ever dropped.
 
-The row slot takes, in order: a refresh at its postponement bound, the PREs
+The row slot takes, in order: a refresh at its postponement bound, a PREAB
+for a refresh, the PREs that close the banks of a REFSB at its bound, the PREs
 of banks whose queue holds an entry, mitigation ACTs, precharges and
 activates for demand entries, and refresh pull-in. A refresh at its bound
 blocks mitigation ACTs to its target banks as it blocks demand ACTs.
@@ -1196,7 +1202,8 @@ of the bank's index adds 2 · (4 · T_RFCSB + T_RP + T_RAS + T_WR + 8) + T_FAW,
 and each PREAB of the bank's rank for a refresh at its postponement bound
 adds 2 · (T_RP + T_RAS + T_WR + 8) + T_FAW.
 Every other REFAB, REFSB or PREAB of the subchannel adds 3 + T_RRD_S +
-T_RRD_L + T_FAW. The timing values are those programmed, in controller
+T_RRD_L + T_FAW, and every PRE that closes a bank of another index for a
+REFSB at its bound adds 1. The timing values are those programmed, in controller
 cycles, and T_RRD_S is at least 1.
 
 The bound follows from the order of the row slot and the request order among
@@ -1205,8 +1212,9 @@ the ACT of X before it. For the first victim of an entry, the constant term
 covers the closing of X after its demand use instead. Write N for N_MIT.
 
 * Own timing. X is precharged as soon as ``T_RAS`` allows. Only a refresh
-  command at its bound, a PREAB, or the PRE of another bank with mitigation
-  work can take the row slot ahead of it. No ACT issues while such a PRE is
+  command at its bound, a PREAB, the PRE of a bank for a REFSB at its bound,
+  or the PRE of another bank with mitigation work can take the row slot ahead
+  of it. No ACT issues while such a PRE is
   ready, so no bank opens meanwhile and at most N - 1 of them go first. X's
   own timing is met ``T_RP`` after its PRE, and not before ``T_RC`` after its
   previous ACT. Call that cycle t0.
@@ -1225,8 +1233,9 @@ covers the closing of X after its demand use instead. Write N for N_MIT.
   ``T_FAW`` after the fourth before it, so X is held by rank timing for at
   most H cycles.
 * Row slot. In a cycle in which X is not held, its ACT issues unless a
-  refresh command at its bound, a PREAB, a mitigation ACT of a bank ahead or
-  the PRE of a bank with mitigation work takes the row slot. Every such PRE
+  refresh command at its bound, a PREAB, the PRE of a bank for a REFSB at its
+  bound (counted in R), a mitigation ACT of a bank ahead or the PRE of a bank
+  with mitigation work takes the row slot. Every PRE of mitigation work
   closes a bank that was open at t0 (at most N - 1), that a bank ahead opened
   (at most N - 1), or that a pass opened. A pass takes the row slot in a
   cycle in which X is held, so there are no more passes than held cycles.
@@ -1400,7 +1409,8 @@ at most ``REF_CTRL.PULLIN``. ``POSTPONE`` and ``PULLIN`` must be 1 to 4 in
 normal mode and 1 to 8 in fine-granularity mode. A refresh that has reached
 its postponement bound blocks ACT to its target banks until it issues. For a
 REFAB these are the banks of the rank, and for a REFSB the banks of its
-index.
+index. The precharges that close them go ahead of mitigation commands in the
+row slot.
 
 A timing apply carries each rank's D(t) - R(t) over, converted at two
 fine-granularity refreshes per normal refresh when it changes
