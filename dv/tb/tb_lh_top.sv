@@ -338,12 +338,25 @@ module tb_lh_top;
     return max_of(timing_shadow[word], timing_active[word]);
   endfunction
 
-  // cycles that a refresh interval keeps for closing the banks, from the shadows, the active values
-  // and the power timing
+  // power-down exit, from the power timing in force
+  function automatic int timing_pdx();
+    return max_of(power_timing[REG_T_PD/4], power_timing[REG_T_CPDED/4]) + power_timing[REG_T_XP/4];
+  endfunction
+
+  // the close of a bank after its last access, from the larger of the active and shadow values
+  function automatic int timing_row_close();
+    return max_of(larger_active(`LH_REG_T_RAS/4), max_of(larger_active(`LH_REG_T_WR/4), larger_active(`LH_REG_T_RTP/4))) +
+        larger_active(`LH_REG_T_RP/4);
+  endfunction
+
+  // cycles that a refresh interval keeps for closing the banks of the rank
   function automatic int timing_close();
-    return max_of(power_timing[REG_T_PD/4], power_timing[REG_T_CPDED/4]) + power_timing[REG_T_XP/4] +
-        max_of(larger_active(`LH_REG_T_RAS/4), max_of(larger_active(`LH_REG_T_WR/4), larger_active(`LH_REG_T_RTP/4))) +
-        larger_active(`LH_REG_T_RP/4) + 16;
+    return timing_pdx() + timing_row_close() + 16;
+  endfunction
+
+  // cycles that a same-bank interval keeps for each REFSB of a set
+  function automatic int timing_sb();
+    return max_of(larger_active(`LH_REG_T_RFCSB/4), timing_row_close()) + 16;
   endfunction
 
   function automatic bit same_bank_active();
@@ -353,16 +366,12 @@ module tb_lh_top;
   // shortest refresh interval that the shadows allow in their refresh mode
   function automatic int interval_needed();
     int ref_ctrl;
-    int rfc1;
-    int rfcsb;
     int refresh;
     ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
-    rfc1 = larger_active(`LH_REG_T_RFC1/4);
-    rfcsb = larger_active(`LH_REG_T_RFCSB/4);
-    if (!(ref_ctrl[0] && ref_ctrl[1])) refresh = rfc1;
-    else if (same_bank_active()) refresh = 4 * rfcsb;
-    else refresh = max_of(rfc1, rfcsb) + 3 * rfcsb;
-    return max_of(refresh + timing_close(), power_t_xs + 16);
+    if (!(ref_ctrl[0] && ref_ctrl[1])) refresh = larger_active(`LH_REG_T_RFC1/4) + timing_close();
+    else if (same_bank_active()) refresh = timing_pdx() + 4 * timing_sb();
+    else refresh = timing_pdx() + max_of(larger_active(`LH_REG_T_RFC1/4) + 16, timing_sb()) + 3 * timing_sb();
+    return max_of(refresh, power_t_xs + 16);
   endfunction
 
   // shortest T_REFI2 at which an apply that leaves same-bank refresh completes a set in progress
@@ -370,7 +379,7 @@ module tb_lh_top;
     int ref_ctrl;
     ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
     if (!same_bank_active() || (ref_ctrl[0] && ref_ctrl[1])) return 0;
-    return 4 * larger_active(`LH_REG_T_RFCSB/4) + timing_close();
+    return timing_pdx() + 4 * timing_sb();
   endfunction
 
   // the validity rule of the Apply section

@@ -62,7 +62,7 @@
       end
     endtask
 
-    // the shortest same-bank interval that an apply takes, room for one set and the close of a bank
+    // the shortest same-bank interval that an apply takes, room for each REFSB of a set and the close of its banks
     task automatic run_ref_set_short();
       program_refresh(ref_ctrl(1, 1, 2, 1), interval_needed());
       repeat (3000) @(negedge clk);
