@@ -1872,7 +1872,7 @@ module tb_lh_subch;
     #1;
     case (mode)
       "closes": begin
-        config_refresh(1, 1, 4, 4, 1248, 4 * int'(cfg_t_rfcsb) + close_cycles(), 0);
+        config_refresh(1, 1, 4, 4, 1248, same_bank_interval(), 0);
         cfg_page_idle_close = 16'd3;
       end
       "ref_ab": config_refresh(0, 0, 1, 1, 320, 624, 0);

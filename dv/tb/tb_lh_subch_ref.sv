@@ -250,7 +250,7 @@
   endtask
 
   // Idle block in same-bank mode at POSTPONE 2 and PULLIN 1, with applies of T_RCD alone. With
-  // +refi4, T_REFI2 is the shortest that the interval rule allows (4 T_RFCSB + T_CLOSE) and each
+  // +refi4, T_REFI2 is the shortest that the interval rule allows (T_PDX + 4 T_SB) and each
   // apply follows a REFSB of index 1 of rank 0. With
   // +chain, at the reset T_REFI2, each apply follows a REFSB of index 2, one set after another.
   task automatic mode_ref_apply_rcd();
@@ -264,7 +264,7 @@
     one_after_another = $test$plusargs("chain");
     rounds = one_after_another ? 24 : 8;
     index = one_after_another ? 2 : 1;
-    if (!one_after_another) cfg_t_refi2 = 16'(4 * int'(cfg_t_rfcsb) + close_cycles());
+    if (!one_after_another) cfg_t_refi2 = 16'(same_bank_interval());
     ref_apply(1'b1, 1'b1, 2, 1);
     tick(3000);
 
@@ -496,13 +496,26 @@
   // Refresh at the legal edge of the interval rule, at POSTPONE 1 and PULLIN 1, under row misses
   // with many writes from every port. The block's power timing is fixed at T_PD 3, T_XP 3 and
   // T_CPDED 2. +refab gives REFAB with T_REFI = T_RFC1 + T_CLOSE, and otherwise same-bank refresh
-  // with T_REFI2 = 4 T_RFCSB + T_CLOSE. The device model takes the programmed refresh times.
-  function automatic int close_cycles();
+  // with T_REFI2 = T_PDX + 4 T_SB. The device model takes the programmed refresh times.
+  localparam int POWER_DOWN_EXIT = 3 + 3;
+
+  function automatic int row_close_cycles();
     int row_close;
     row_close = int'(cfg_t_ras);
     if (int'(cfg_t_wr) > row_close) row_close = int'(cfg_t_wr);
     if (int'(cfg_t_rtp) > row_close) row_close = int'(cfg_t_rtp);
-    return 3 + 3 + row_close + int'(cfg_t_rp) + 16;
+    return row_close + int'(cfg_t_rp);
+  endfunction
+
+  function automatic int close_cycles();
+    return POWER_DOWN_EXIT + row_close_cycles() + 16;
+  endfunction
+
+  // shortest T_REFI2 of same-bank refresh
+  function automatic int same_bank_interval();
+    int step;
+    step = int'(cfg_t_rfcsb) > row_close_cycles() ? int'(cfg_t_rfcsb) : row_close_cycles();
+    return POWER_DOWN_EXIT + 4 * (step + 16);
   endfunction
 
   task automatic config_ref_edge();
@@ -517,7 +530,7 @@
     dram.set_timing(T_RFCSB, 8 * int'(cfg_t_rfcsb));
     dram.set_timing(T_RFC1, 8 * int'(cfg_t_rfc1));
     if (refab) config_refresh(0, 0, 1, 1, int'(cfg_t_rfc1) + close_cycles(), 624, 0);
-    else config_refresh(1, 1, 1, 1, 128, 4 * int'(cfg_t_rfcsb) + close_cycles(), 0);
+    else config_refresh(1, 1, 1, 1, 128, same_bank_interval(), 0);
     $display("ref_edge: %s, T_CLOSE %0d, T_REFI %0d, T_REFI2 %0d", refab ? "REFAB" : "same-bank sets",
              close_cycles(), cfg_t_refi, cfg_t_refi2);
   endtask
