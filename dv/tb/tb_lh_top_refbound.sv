@@ -103,38 +103,57 @@
       repeat (1000) @(negedge clk);
     endtask
 
-    // same-bank refresh with T_REFI2 below 4 T_RFCSB + T_CLOSE, refused, then at that sum, on several seeds
-    task automatic run_ref_bound_sb();
-      int seeds;
-      longint span;
-      if (!$value$plusargs("refbound_seeds=%d", seeds)) seeds = 3;
-      if (!$value$plusargs("refbound_cycles=%d", span)) span = 6000;
-      for (int seed = 1; seed <= seeds; seed++) begin
-        if (seed > 1) restart(1, 1, T_REFI_RESET, T_REFI2_RESET);
-        void'($urandom(seed));
-        models_refresh_timing(756, 333);
-        apb_set(`LH_REG_REF_CTRL, ref_ctrl(1, 1, 1, 1));
-        apb_set(`LH_REG_T_RFCSB, 16);
-        apb_set(`LH_REG_T_REFI2, 64);
+    // Same-bank refresh at T_REFI2 one below T_PDX + 4 T_SB, refused, then at it, idle and under
+    // traffic. In the first timing set the close of a bank sets T_SB, in the second T_RFCSB.
+    task automatic bound_sb_round(bit close_set, longint span);
+      int needed;
+      int rfcsb;
+      string what;
+      rfcsb = close_set ? 16 : 60;
+      models_refresh_timing(756, 333);
+      apb_set(`LH_REG_REF_CTRL, ref_ctrl(1, 1, 1, 1));
+      apb_set(`LH_REG_T_RFCSB, rfcsb);
+      if (close_set) begin
         apb_set(`LH_REG_T_RAS, 40);
         apb_set(`LH_REG_T_RC, 50);
         apb_set(`LH_REG_T_RP, 8);
         apb_set(`LH_REG_T_WR, 24);
         apb_set(`LH_REG_T_RFC1, 48);
         apb_set(`LH_REG_T_REFI, 128);
-        apply_expect(1'b0, "ref_bound_sb", "apply of T_REFI2 64 and T_RFCSB 16");
-        check_shadow(`LH_REG_T_REFI2, 64, "ref_bound_sb");
-        repeat (1000) @(negedge clk);
-
-        // the shorter refresh times hold in the models from here, which only relaxes their checks until the apply
-        models_refresh_timing(8 * 48, 8 * 16);
-        apb_set(`LH_REG_T_REFI2, interval_needed());
-        apply_expect(1'b1, "ref_bound_sb", $sformatf("apply of T_REFI2 %0d and T_RFCSB 16", interval_needed()));
-        repeat (3000) @(negedge clk);
-        bound_traffic(span);
-        $display("%s seed %0d: %0d cycles of traffic, %0d errors so far", test_name("ref_bound_sb"), seed, span, errors);
-        repeat (500) @(negedge clk);
       end
+      needed = interval_needed();
+      what = $sformatf("T_RFCSB %0d, T_SB %0d", rfcsb, timing_sb());
+      apb_set(`LH_REG_T_REFI2, needed - 1);
+      apply_expect(1'b0, "ref_bound_sb", $sformatf("apply of T_REFI2 %0d with %s", needed - 1, what));
+      check_shadow(`LH_REG_T_REFI2, needed - 1, "ref_bound_sb");
+      repeat (1000) @(negedge clk);
+
+      // A shorter refresh time holds in the models from here, which only relaxes their checks until
+      // the apply. A longer one waits until no REFSB chosen under the old T_RFCSB can follow.
+      if (close_set) models_refresh_timing(8 * 48, 8 * rfcsb);
+      apb_set(`LH_REG_T_REFI2, needed);
+      apply_expect(1'b1, "ref_bound_sb", $sformatf("apply of T_REFI2 %0d with %s", needed, what));
+      repeat (2 * T_RFCSB_RESET) @(negedge clk);
+      if (!close_set) models_refresh_timing(756, 8 * rfcsb);
+      repeat (3000) @(negedge clk);
+      bound_traffic(span);
+    endtask
+
+    // both timing sets on several seeds, each from a fresh bring-up
+    task automatic run_ref_bound_sb();
+      int seeds;
+      longint span;
+      if (!$value$plusargs("refbound_seeds=%d", seeds)) seeds = 3;
+      if (!$value$plusargs("refbound_cycles=%d", span)) span = 6000;
+      for (int timing_set = 0; timing_set < 2; timing_set++)
+        for (int seed = 1; seed <= seeds; seed++) begin
+          if (timing_set > 0 || seed > 1) restart(1, 1, T_REFI_RESET, T_REFI2_RESET);
+          void'($urandom(seed));
+          bound_sb_round(timing_set == 0, span);
+          $display("%s timing set %0d seed %0d: %0d cycles of traffic, %0d errors so far", test_name("ref_bound_sb"),
+                   timing_set, seed, span, errors);
+          repeat (500) @(negedge clk);
+        end
     endtask
 
   endclass
