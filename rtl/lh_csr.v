@@ -726,7 +726,7 @@ module lh_csr (
       && (|timing_shadow_next[TM_PULLIN+:4])
       && (timing_shadow_next[TM_PULLIN+:4] <= ref_bound_max);
 
-  // an interval must hold one refresh and the close of the rank's banks
+  // an interval must hold one refresh with the closes of the banks it refreshes
   // The terms are registered a cycle ahead of the check, from the shadow as it stands after a
   // write in its setup or access phase, because a write whose access cycle is the check cycle is
   // taken by the apply. APB keeps the address and data stable from setup to access. Every timing
@@ -804,19 +804,23 @@ module lh_csr (
     end
   end
 
-  // refresh time of the new mode, where an apply that enters same-bank refresh starts its first
-  // set after the last REFAB, and the close of the banks
+  // refresh time of the new mode with the closes it holds, where an apply that enters same-bank
+  // refresh starts its first set after the last REFAB
   wire [ 7:0] row_close = max8(max8(ras_max_reg, wr_max_reg), rtp_max_reg);
-  wire [ 9:0] set_first = sb_active_reg ? rfcsb_max_reg : max10(rfc1_max_reg, rfcsb_max_reg);
-  wire [11:0] set_time = {2'b00, set_first} + {1'b0, rfcsb_max_reg, 1'b0} + {2'b00, rfcsb_max_reg};
-  wire [11:0] refresh_time = sb_new_reg ? set_time : {2'b00, rfc1_max_reg};
-  wire [15:0] close_time = {8'd0, row_close} + {8'd0, rp_max_reg} + {7'd0, power_exit_reg} + 16'd16;
+  wire [ 8:0] bank_close = {1'b0, row_close} + {1'b0, rp_max_reg};
+  wire [ 9:0] set_step = max10(rfcsb_max_reg, {1'b0, bank_close});
+  wire [ 9:0] set_first = sb_active_reg ? set_step : max10(rfc1_max_reg, set_step);
+  wire [15:0] set_time = {6'd0, set_first} + {5'd0, set_step, 1'b0} + {6'd0, set_step}
+      + {7'd0, power_exit_reg} + 16'd64;
+  wire [15:0] close_time = {7'd0, bank_close} + {7'd0, power_exit_reg} + 16'd16;
+  wire [15:0] refresh_time = sb_new_reg ? set_time : ({6'd0, rfc1_max_reg} + close_time);
   wire [15:0] interval_new = fgr_new_reg ? refi2_new_reg : refi_new_reg;
-  wire refresh_fits = interval_new >= ({4'd0, refresh_time} + close_time);
+  wire refresh_fits = interval_new >= refresh_time;
   wire self_refresh_fits = interval_new >= ({6'd0, t_xs_reg} + 16'd16);
 
   // an apply that leaves same-bank refresh completes a set in progress at the new T_REFI2
-  wire set_kept_fits = !sb_active_reg || sb_new_reg || (refi2_new_reg >= ({4'd0, rfcsb_max_reg, 2'b00} + close_time));
+  wire [15:0] set_kept_time = {4'd0, set_step, 2'b00} + {7'd0, power_exit_reg} + 16'd64;
+  wire set_kept_fits = !sb_active_reg || sb_new_reg || (refi2_new_reg >= set_kept_time);
 
   assign ref_interval_fits = refresh_fits && self_refresh_fits && set_kept_fits;
 
