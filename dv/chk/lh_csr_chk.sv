@@ -197,20 +197,22 @@ module lh_csr_chk (
 
   function automatic logic interval_fits(logic [193:0] tm, logic [193:0] old, logic [15:0] power_exit,
                                           logic [15:0] t_xs);
-    logic [15:0] close, rfc1, rfcsb, refresh;
+    logic [15:0] bank_close, close, same_bank, rfc1, rfcsb, refresh;
     logic sb_new, sb_old;
-    close = larger(larger(16'(tm[2*8+:8]), 16'(old[2*8+:8])), larger(16'(tm[13*8+:8]), 16'(old[13*8+:8])));
-    close = larger(close, larger(16'(tm[12*8+:8]), 16'(old[12*8+:8])));
-    close += larger(16'(tm[1*8+:8]), 16'(old[1*8+:8])) + power_exit + 16'd16;
+    bank_close = larger(larger(16'(tm[2*8+:8]), 16'(old[2*8+:8])), larger(16'(tm[13*8+:8]), 16'(old[13*8+:8])));
+    bank_close = larger(bank_close, larger(16'(tm[12*8+:8]), 16'(old[12*8+:8])));
+    bank_close += larger(16'(tm[1*8+:8]), 16'(old[1*8+:8]));
     rfc1 = larger(16'(tm[120+:10]), 16'(old[120+:10]));
     rfcsb = larger(16'(tm[130+:10]), 16'(old[130+:10]));
+    close = power_exit + bank_close + 16'd16;
+    same_bank = larger(rfcsb, bank_close) + 16'd16;
     sb_new = tm[172] && tm[173];
     sb_old = old[172] && old[173];
-    if (!sb_new) refresh = rfc1;
-    else if (sb_old) refresh = 16'd4 * rfcsb;
-    else refresh = larger(rfc1, rfcsb) + 16'd3 * rfcsb;
-    interval_fits = interval_of(tm) >= refresh + close && interval_of(tm) >= t_xs + 16'd16;
-    if (sb_old && !sb_new) interval_fits &= tm[156+:16] >= 16'd4 * rfcsb + close;
+    if (!sb_new) refresh = rfc1 + close;
+    else if (sb_old) refresh = power_exit + 16'd4 * same_bank;
+    else refresh = power_exit + larger(rfc1 + 16'd16, same_bank) + 16'd3 * same_bank;
+    interval_fits = interval_of(tm) >= refresh && interval_of(tm) >= t_xs + 16'd16;
+    if (sb_old && !sb_new) interval_fits &= tm[156+:16] >= power_exit + 16'd4 * same_bank;
   endfunction
 
   assign power_exit = 16'(cfg_t_pd > cfg_t_cpded ? cfg_t_pd : cfg_t_cpded) + 16'(cfg_t_xp);

@@ -429,34 +429,49 @@ module tb_lh_csr;
     return active[off("REF_CTRL")][0] && active[off("REF_CTRL")][1];
   endfunction
 
-  // cycles that a refresh interval keeps for closing the banks, with the power timing in force
-  function automatic int timing_close(int t_ras, int t_wr, int t_rtp, int t_rp);
+  // power-down exit with the power timing in force
+  function automatic int power_down_exit();
     int t_pd = int'(mirror[off("T_PD")] & 32'hff);
     int t_xp = int'(mirror[off("T_XP")] & 32'hff);
     int t_cpded = int'(mirror[off("T_CPDED")] & 32'hff);
+    return max_of(t_pd, t_cpded) + t_xp;
+  endfunction
+
+  // closing one bank once it may be precharged
+  function automatic int bank_close(int t_ras, int t_wr, int t_rtp, int t_rp);
     int row = max_of(larger_active("T_RAS", t_ras), max_of(larger_active("T_WR", t_wr), larger_active("T_RTP", t_rtp)));
-    return max_of(t_pd, t_cpded) + t_xp + row + larger_active("T_RP", t_rp) + 16;
+    return row + larger_active("T_RP", t_rp);
+  endfunction
+
+  // T_CLOSE, the close of the banks after a power-down exit
+  function automatic int timing_close(int t_ras, int t_wr, int t_rtp, int t_rp);
+    return power_down_exit() + bank_close(t_ras, t_wr, t_rtp, t_rp) + 16;
+  endfunction
+
+  // T_SB, one REFSB of a set
+  function automatic int same_bank_step(int t_rfcsb, int t_ras, int t_wr, int t_rtp, int t_rp);
+    return max_of(larger_active("T_RFCSB", t_rfcsb), bank_close(t_ras, t_wr, t_rtp, t_rp)) + 16;
   endfunction
 
   // shortest interval of the refresh mode that an apply takes, against the active values
   function automatic int interval_needed(logic fgr, logic sb_en, int t_rfc1, int t_rfcsb, int t_ras, int t_wr,
                                          int t_rtp, int t_rp);
     int close = timing_close(t_ras, t_wr, t_rtp, t_rp);
+    int step = same_bank_step(t_rfcsb, t_ras, t_wr, t_rtp, t_rp);
     int rfc1 = larger_active("T_RFC1", t_rfc1);
-    int rfcsb = larger_active("T_RFCSB", t_rfcsb);
     int t_xs = int'(mirror[off("T_XS")] & 32'h3ff);
     int refresh;
-    if (!(fgr && sb_en)) refresh = rfc1;
-    else if (same_bank_active()) refresh = 4 * rfcsb;
-    else refresh = max_of(rfc1, rfcsb) + 3 * rfcsb;
-    return max_of(refresh + close, t_xs + 16);
+    if (!(fgr && sb_en)) refresh = rfc1 + close;
+    else if (same_bank_active()) refresh = power_down_exit() + 4 * step;
+    else refresh = power_down_exit() + max_of(rfc1 + 16, step) + 3 * step;
+    return max_of(refresh, t_xs + 16);
   endfunction
 
   // shortest T_REFI2 at which an apply that leaves same-bank refresh completes a set in progress
   function automatic int kept_set_needed(logic fgr, logic sb_en, int t_rfcsb, int t_ras, int t_wr, int t_rtp,
                                          int t_rp);
     if (!same_bank_active() || (fgr && sb_en)) return 0;
-    return 4 * larger_active("T_RFCSB", t_rfcsb) + timing_close(t_ras, t_wr, t_rtp, t_rp);
+    return power_down_exit() + 4 * same_bank_step(t_rfcsb, t_ras, t_wr, t_rtp, t_rp);
   endfunction
 
   function automatic int shadow_value(string name);
@@ -1174,7 +1189,7 @@ module tb_lh_csr;
     write_mirrored(off("T_REFI"), 64);
     write_mirrored(off("T_REFI2"), 64);
     write_mirrored(off("LAT"), lh_csr_pack_lat(2, 4));
-    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, 1, 1, 1));
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, 0, 1, 1));
   endtask
 
   // one apply of the minimum set with some registers changed
@@ -1190,10 +1205,27 @@ module tb_lh_csr;
     write_mirrored(off("T_CPDED"), t_cpded);
   endtask
 
+  // one same-bank case from an active minimum set, in same-bank refresh or not: refused with
+  // T_REFI2 one below the given bound and taken at it
+  task automatic same_bank_edge(logic from_same_bank, int fgr, int sb_en, input string name[$], input int value[$],
+                                int needed, string what);
+    write_minimum_timing();
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(1, from_same_bank, 1, 1));
+    write_mirrored(off("T_REFI2"), 65535);
+    apply_expecting(1'b1, {what, ", the set before"});
+    write_minimum_timing();
+    write_mirrored(off("REF_CTRL"), lh_csr_pack_ref_ctrl(fgr, sb_en, 1, 1));
+    foreach (name[i]) write_mirrored(off(name[i]), value[i]);
+    write_mirrored(off("T_REFI2"), needed - 1);
+    apply_expecting(1'b0, $sformatf("%s, T_REFI2 %0d", what, needed - 1));
+    write_mirrored(off("T_REFI2"), needed);
+    apply_expecting(1'b1, $sformatf("%s, T_REFI2 %0d", what, needed));
+  endtask
+
   task automatic test_timing_bounds();
     string names[$];
-    int close;
     power_timing(3, 3, 2);
+    write_mirrored(off("T_XS"), 1);
     write_minimum_timing();
     apply_when_quiescent(1'b0, 1'b1, 1'b0);
     foreach (timing_names[i]) names.push_back(reg_name[timing_names[i]]);
@@ -1213,19 +1245,32 @@ module tb_lh_csr;
       apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 0, limit, limit)});
       apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 0, limit + 1, 1)});
       apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 0, 1, limit + 1)});
-      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 1, 0, 1)});
-      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 1, 1, 0)});
+      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 0, 0, 1)});
+      apply_timing_case('{"REF_CTRL"}, '{lh_csr_pack_ref_ctrl(fgr, 0, 1, 0)});
     end
 
-    // four same-bank refreshes and the close of a bank per interval, at the minimum interval and
-    // at the longest T_RFCSB, only with same-bank refresh on
-    close = timing_close(1, 1, 1, 1);
-    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{(64 - close) / 4, 64});
-    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{(64 - close) / 4 + 1, 64});
-    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{1023, 4092 + close});
-    apply_timing_case('{"T_RFCSB", "T_REFI2"}, '{1023, 4091 + close});
-    apply_timing_case('{"T_RFCSB", "T_REFI2", "REF_CTRL"}, '{1023, 64, lh_csr_pack_ref_ctrl(1, 0, 1, 1)});
-    apply_timing_case('{"T_RFCSB", "T_REFI2", "REF_CTRL"}, '{1023, 64, lh_csr_pack_ref_ctrl(0, 1, 1, 1)});
+    // T_RFCSB counts only with same-bank refresh on
+    apply_timing_case('{"T_RFCSB"}, '{1023});
+    apply_timing_case('{"T_RFCSB", "REF_CTRL"}, '{1023, lh_csr_pack_ref_ctrl(0, 1, 1, 1)});
+
+    // same-bank refresh with T_PDX = 6 and T_SB set by T_RFCSB or by the close of a bank
+    same_bank_edge(1'b1, 1, 1, '{"T_RFCSB"}, '{100}, 6 + 4 * (100 + 16), "staying, T_RFCSB");
+    same_bank_edge(1'b1, 1, 1, '{"T_RAS", "T_RP", "T_RFCSB"}, '{200, 50, 100}, 6 + 4 * (250 + 16),
+                   "staying, T_RAS and T_RP");
+    same_bank_edge(1'b1, 1, 1, '{"T_WR", "T_RP", "T_RFCSB"}, '{200, 50, 251}, 6 + 4 * (251 + 16),
+                   "staying, T_RFCSB one above the close");
+    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{300, 100}, 6 + (300 + 16) + 3 * (100 + 16),
+                   "entering, T_RFC1 the larger");
+    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{101, 100}, 6 + (101 + 16) + 3 * (100 + 16),
+                   "entering, T_RFC1 + 16 one above T_SB");
+    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{50, 100}, 6 + 4 * (100 + 16),
+                   "entering, T_SB the larger");
+    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RTP", "T_RP", "T_RFCSB"}, '{50, 200, 50, 10}, 6 + 4 * (250 + 16),
+                   "entering, T_RTP and T_RP");
+    same_bank_edge(1'b1, 0, 1, '{"T_RFCSB", "T_REFI"}, '{100, 1000}, 6 + 4 * (100 + 16),
+                   "leaving for normal mode, T_RFCSB");
+    same_bank_edge(1'b1, 1, 0, '{"T_RAS", "T_RP", "T_RFCSB"}, '{200, 50, 10}, 6 + 4 * (250 + 16),
+                   "leaving for fine granularity, T_RAS and T_RP");
     write_minimum_timing();
     apply_already_quiescent(1'b0, 1'b1);
 
@@ -1236,6 +1281,7 @@ module tb_lh_csr;
     write_mirrored(off("T_REFI"), 64);
     write_mirrored(off("T_REFI2"), shadow_interval_needed());
     apply_when_quiescent(1'b0, 1'b1, 1'b0);
+    write_mirrored(off("T_XS"), reg_reset[off("T_XS")]);
   endtask
 
   // one timing apply whose outcome the rule must give as expected
