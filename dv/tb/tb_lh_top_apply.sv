@@ -310,7 +310,8 @@
       latency_check_on = 1'b1;
       if (!$value$plusargs("livelock_banks=%d", banks)) banks = 2;
       if (!$value$plusargs("livelock_seed_base=%d", seed_base)) seed_base = 0;
-      // W is not defined here, because 2R is above I with same-bank refresh at T_RP and T_RAS of 100
+      // W is not defined here, because 2R is above I with same-bank refresh at T_RP and T_RAS of 100,
+      // and T_REFI2 is raised to the shortest that the interval rule takes at these values
       $display("%s: W %0.0f cycles for a read", test_name("livelock_timing"), starvation_bound(100, 100, 16, 1'b1));
       stuck_seeds = 0;
       for (int seed = 1; seed <= 4; seed++) begin
@@ -320,6 +321,7 @@
         if (seed > 1) restart(1, 1, T_REFI_RESET, T_REFI2_RESET);
         void'($urandom(seed_base + seed));
         for (int addr = `LH_REG_T_RCD; addr <= `LH_REG_T_RANK; addr += 4) apb_set(addr, 100);
+        apb_set(`LH_REG_T_REFI2, max_of(T_REFI2_RESET, interval_needed()));
         timing_apply(2000, done);
         errors_before = errors;
         set_backpressure(0, 100);
@@ -542,11 +544,14 @@
     // the refresh balance carried across applies between fine granularity and normal mode under traffic
     task automatic run_ref_apply_balance();
       bit done;
+      int power_exit;
+      int set_step;
       latency_check_on = 1'b1;
       // the shortest interval that an apply into same-bank refresh from normal mode takes, so that
       // traffic leaves refreshes owed
-      apb_set(`LH_REG_T_REFI2, max_of(timing_shadow[`LH_REG_T_RFC1/4], timing_shadow[`LH_REG_T_RFCSB/4]) +
-              3 * timing_shadow[`LH_REG_T_RFCSB/4] + timing_close());
+      power_exit = max_of(power_timing[REG_T_PD/4], power_timing[REG_T_CPDED/4]) + power_timing[REG_T_XP/4];
+      set_step = max_of(larger_active(`LH_REG_T_RFCSB/4), timing_close() - power_exit - 16) + 16;
+      apb_set(`LH_REG_T_REFI2, power_exit + max_of(larger_active(`LH_REG_T_RFC1/4) + 16, set_step) + 3 * set_step);
       apply_under_traffic(1, 1, 8, 2);
       for (int round = 0; round < 3; round++) begin
         traffic_until_owed(6, 30000);
