@@ -738,7 +738,7 @@ the closes of the banks that it refreshes. With
 
    T_PDX   = max(T_PD, T_CPDED) + T_XP
    T_CLOSE = T_PDX + max(T_RAS, T_WR, T_RTP) + T_RP + 16
-   T_SB    = max(T_RFCSB, max(T_RAS, T_WR, T_RTP) + T_RP) + 16
+   T_SB    = max(T_RFCSB, max(T_RAS, T_WR, T_RTP) + T_RP) + 32
 
 that is ``T_REFI`` at least ``T_RFC1`` + T_CLOSE in normal mode, ``T_REFI2``
 at least ``T_RFC1`` + T_CLOSE in fine-granularity mode without same-bank
@@ -746,8 +746,9 @@ refresh, and ``T_REFI2`` at least T_PDX + 4 T_SB with same-bank refresh. A
 REFSB at its postponement bound blocks ACT only to the banks of its own index,
 so the banks of the next index can be opened while it waits. T_SB gives each
 REFSB of a set the close of those banks or ``T_RFCSB`` after the REFSB before
-it, whichever is longer. An apply that enters same-bank refresh from another
-mode needs ``T_REFI2`` at least T_PDX + max(``T_RFC1`` + 16, T_SB) + 3 T_SB,
+it, whichever is longer, and 32 cycles for the precharges of the target banks
+of both ranks in the row slot and the issue pipeline. An apply that enters same-bank refresh from another
+mode needs ``T_REFI2`` at least T_PDX + max(``T_RFC1`` + 32, T_SB) + 3 T_SB,
 because its first REFSB can wait ``T_RFC1`` for the last REFAB, and an apply
 that leaves same-bank refresh needs ``T_REFI2`` at least T_PDX + 4 T_SB too,
 because a set in progress is completed at that interval (see `Refresh`_). The

@@ -811,7 +811,7 @@ module lh_csr (
   wire [ 9:0] set_step = max10(rfcsb_max_reg, {1'b0, bank_close});
   wire [ 9:0] set_first = sb_active_reg ? set_step : max10(rfc1_max_reg, set_step);
   wire [15:0] set_time = {6'd0, set_first} + {5'd0, set_step, 1'b0} + {6'd0, set_step}
-      + {7'd0, power_exit_reg} + 16'd64;
+      + {7'd0, power_exit_reg} + 16'd128;
   wire [15:0] close_time = {7'd0, bank_close} + {7'd0, power_exit_reg} + 16'd16;
   wire [15:0] refresh_time = sb_new_reg ? set_time : ({6'd0, rfc1_max_reg} + close_time);
   wire [15:0] interval_new = fgr_new_reg ? refi2_new_reg : refi_new_reg;
@@ -819,7 +819,7 @@ module lh_csr (
   wire self_refresh_fits = interval_new >= ({6'd0, t_xs_reg} + 16'd16);
 
   // an apply that leaves same-bank refresh completes a set in progress at the new T_REFI2
-  wire [15:0] set_kept_time = {4'd0, set_step, 2'b00} + {7'd0, power_exit_reg} + 16'd64;
+  wire [15:0] set_kept_time = {4'd0, set_step, 2'b00} + {7'd0, power_exit_reg} + 16'd128;
   wire set_kept_fits = !sb_active_reg || sb_new_reg || (refi2_new_reg >= set_kept_time);
 
   assign ref_interval_fits = refresh_fits && self_refresh_fits && set_kept_fits;

@@ -205,12 +205,12 @@ module lh_csr_chk (
     rfc1 = larger(16'(tm[120+:10]), 16'(old[120+:10]));
     rfcsb = larger(16'(tm[130+:10]), 16'(old[130+:10]));
     close = power_exit + bank_close + 16'd16;
-    same_bank = larger(rfcsb, bank_close) + 16'd16;
+    same_bank = larger(rfcsb, bank_close) + 16'd32;
     sb_new = tm[172] && tm[173];
     sb_old = old[172] && old[173];
     if (!sb_new) refresh = rfc1 + close;
     else if (sb_old) refresh = power_exit + 16'd4 * same_bank;
-    else refresh = power_exit + larger(rfc1 + 16'd16, same_bank) + 16'd3 * same_bank;
+    else refresh = power_exit + larger(rfc1 + 16'd32, same_bank) + 16'd3 * same_bank;
     interval_fits = interval_of(tm) >= refresh && interval_of(tm) >= t_xs + 16'd16;
     if (sb_old && !sb_new) interval_fits &= tm[156+:16] >= power_exit + 16'd4 * same_bank;
   endfunction

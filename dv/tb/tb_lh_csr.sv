@@ -450,7 +450,7 @@ module tb_lh_csr;
 
   // T_SB, one REFSB of a set
   function automatic int same_bank_step(int t_rfcsb, int t_ras, int t_wr, int t_rtp, int t_rp);
-    return max_of(larger_active("T_RFCSB", t_rfcsb), bank_close(t_ras, t_wr, t_rtp, t_rp)) + 16;
+    return max_of(larger_active("T_RFCSB", t_rfcsb), bank_close(t_ras, t_wr, t_rtp, t_rp)) + 32;
   endfunction
 
   // shortest interval of the refresh mode that an apply takes, against the active values
@@ -463,7 +463,7 @@ module tb_lh_csr;
     int refresh;
     if (!(fgr && sb_en)) refresh = rfc1 + close;
     else if (same_bank_active()) refresh = power_down_exit() + 4 * step;
-    else refresh = power_down_exit() + max_of(rfc1 + 16, step) + 3 * step;
+    else refresh = power_down_exit() + max_of(rfc1 + 32, step) + 3 * step;
     return max_of(refresh, t_xs + 16);
   endfunction
 
@@ -1254,22 +1254,22 @@ module tb_lh_csr;
     apply_timing_case('{"T_RFCSB", "REF_CTRL"}, '{1023, lh_csr_pack_ref_ctrl(0, 1, 1, 1)});
 
     // same-bank refresh with T_PDX = 6 and T_SB set by T_RFCSB or by the close of a bank
-    same_bank_edge(1'b1, 1, 1, '{"T_RFCSB"}, '{100}, 6 + 4 * (100 + 16), "staying, T_RFCSB");
-    same_bank_edge(1'b1, 1, 1, '{"T_RAS", "T_RP", "T_RFCSB"}, '{200, 50, 100}, 6 + 4 * (250 + 16),
+    same_bank_edge(1'b1, 1, 1, '{"T_RFCSB"}, '{100}, 6 + 4 * (100 + 32), "staying, T_RFCSB");
+    same_bank_edge(1'b1, 1, 1, '{"T_RAS", "T_RP", "T_RFCSB"}, '{200, 50, 100}, 6 + 4 * (250 + 32),
                    "staying, T_RAS and T_RP");
-    same_bank_edge(1'b1, 1, 1, '{"T_WR", "T_RP", "T_RFCSB"}, '{200, 50, 251}, 6 + 4 * (251 + 16),
+    same_bank_edge(1'b1, 1, 1, '{"T_WR", "T_RP", "T_RFCSB"}, '{200, 50, 251}, 6 + 4 * (251 + 32),
                    "staying, T_RFCSB one above the close");
-    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{300, 100}, 6 + (300 + 16) + 3 * (100 + 16),
+    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{300, 100}, 6 + (300 + 32) + 3 * (100 + 32),
                    "entering, T_RFC1 the larger");
-    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{101, 100}, 6 + (101 + 16) + 3 * (100 + 16),
-                   "entering, T_RFC1 + 16 one above T_SB");
-    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{50, 100}, 6 + 4 * (100 + 16),
+    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{101, 100}, 6 + (101 + 32) + 3 * (100 + 32),
+                   "entering, T_RFC1 + 32 one above T_SB");
+    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RFCSB"}, '{50, 100}, 6 + 4 * (100 + 32),
                    "entering, T_SB the larger");
-    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RTP", "T_RP", "T_RFCSB"}, '{50, 200, 50, 10}, 6 + 4 * (250 + 16),
+    same_bank_edge(1'b0, 1, 1, '{"T_RFC1", "T_RTP", "T_RP", "T_RFCSB"}, '{50, 200, 50, 10}, 6 + 4 * (250 + 32),
                    "entering, T_RTP and T_RP");
-    same_bank_edge(1'b1, 0, 1, '{"T_RFCSB", "T_REFI"}, '{100, 1000}, 6 + 4 * (100 + 16),
+    same_bank_edge(1'b1, 0, 1, '{"T_RFCSB", "T_REFI"}, '{100, 1000}, 6 + 4 * (100 + 32),
                    "leaving for normal mode, T_RFCSB");
-    same_bank_edge(1'b1, 1, 0, '{"T_RAS", "T_RP", "T_RFCSB"}, '{200, 50, 10}, 6 + 4 * (250 + 16),
+    same_bank_edge(1'b1, 1, 0, '{"T_RAS", "T_RP", "T_RFCSB"}, '{200, 50, 10}, 6 + 4 * (250 + 32),
                    "leaving for fine granularity, T_RAS and T_RP");
     write_minimum_timing();
     apply_already_quiescent(1'b0, 1'b1);

@@ -515,7 +515,7 @@
   function automatic int same_bank_interval();
     int step;
     step = int'(cfg_t_rfcsb) > row_close_cycles() ? int'(cfg_t_rfcsb) : row_close_cycles();
-    return POWER_DOWN_EXIT + 4 * (step + 16);
+    return POWER_DOWN_EXIT + 4 * (step + 32);
   endfunction
 
   task automatic config_ref_edge();

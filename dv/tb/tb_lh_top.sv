@@ -356,7 +356,7 @@ module tb_lh_top;
 
   // cycles that a same-bank interval keeps for each REFSB of a set
   function automatic int timing_sb();
-    return max_of(larger_active(`LH_REG_T_RFCSB/4), timing_row_close()) + 16;
+    return max_of(larger_active(`LH_REG_T_RFCSB/4), timing_row_close()) + 32;
   endfunction
 
   function automatic bit same_bank_active();
@@ -370,7 +370,7 @@ module tb_lh_top;
     ref_ctrl = timing_shadow[`LH_REG_REF_CTRL/4];
     if (!(ref_ctrl[0] && ref_ctrl[1])) refresh = larger_active(`LH_REG_T_RFC1/4) + timing_close();
     else if (same_bank_active()) refresh = timing_pdx() + 4 * timing_sb();
-    else refresh = timing_pdx() + max_of(larger_active(`LH_REG_T_RFC1/4) + 16, timing_sb()) + 3 * timing_sb();
+    else refresh = timing_pdx() + max_of(larger_active(`LH_REG_T_RFC1/4) + 32, timing_sb()) + 3 * timing_sb();
     return max_of(refresh, power_t_xs + 16);
   endfunction
 

@@ -544,14 +544,11 @@
     // the refresh balance carried across applies between fine granularity and normal mode under traffic
     task automatic run_ref_apply_balance();
       bit done;
-      int power_exit;
-      int set_step;
       latency_check_on = 1'b1;
       // the shortest interval that an apply into same-bank refresh from normal mode takes, so that
       // traffic leaves refreshes owed
-      power_exit = max_of(power_timing[REG_T_PD/4], power_timing[REG_T_CPDED/4]) + power_timing[REG_T_XP/4];
-      set_step = max_of(larger_active(`LH_REG_T_RFCSB/4), timing_close() - power_exit - 16) + 16;
-      apb_set(`LH_REG_T_REFI2, power_exit + max_of(larger_active(`LH_REG_T_RFC1/4) + 16, set_step) + 3 * set_step);
+      apb_set(`LH_REG_T_REFI2, timing_pdx() + max_of(larger_active(`LH_REG_T_RFC1/4) + 32, timing_sb()) +
+              3 * timing_sb());
       apply_under_traffic(1, 1, 8, 2);
       for (int round = 0; round < 3; round++) begin
         traffic_until_owed(6, 30000);
