@@ -66,9 +66,12 @@ TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_b
 # T_RC 3, the shortest ACT spacing of one bank that the short timing allows, and map applies after traffic
 TOP_RH_MODES += rh_back_to_back_trc3 rh_map_apply
 
-# the benign bandwidth runs took about 860 seconds on a loaded machine, close to the default limit
+# The long tracker runs take 650 to 900 CPU seconds on a loaded machine, close to the default
+# limit, because a busy machine slows each core, so they get twice that.
+RUN_LIMIT_top_rh_benign := 1800
 RUN_LIMIT_top_rh_benign_bw := 1800
 RUN_LIMIT_top_rh_benign_bw_write := 1800
+RUN_LIMIT_top_rh_map_apply := 1800
 
 $(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
@@ -127,7 +130,8 @@ BENIGN_SPAN_seq := 160000
 BENIGN_SPAN_random := 160000
 BENIGN_SPAN_zipf := 160000
 BENIGN_SPAN_seqbw := 640000
-$(foreach k,seq random zipf seqbw,$(eval RUN_LIMIT_top_rh_benign_acts_$(k) := 1800))
+$(foreach k,seq random zipf,$(eval RUN_LIMIT_top_rh_benign_acts_$(k) := 1800))
+RUN_LIMIT_top_rh_benign_acts_seqbw := 3600
 $(foreach k,seq random zipf seqbw,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),top_smoke,tb_lh_top,\
 	+mode=rh_benign_acts_$(k) +benign_span=$(BENIGN_SPAN_$(k)) +acts_file=$(BUILD)/top_rh_benign_acts_$(k)/acts.txt)))
 
