@@ -191,15 +191,15 @@ specification. A test marked failing is in the known-issues list.
        interval of 64 (``T_RFC1`` above ``T_REFI``) was accepted as well.
      - missed bound
      - A timing apply is refused unless its interval holds the refresh and
-       the close of a bank (T_CLOSE in the interface specification, Apply),
-       which mends the idle case. The same-bank case under traffic is not
-       mended: a set at its bound that closed its rank with a PREAB and held
-       ACT off its remaining indexes kept the bound, but cost the sequential
-       and random bandwidth targets 7 and 11 points, delayed mitigations past
-       their bound and was taken out again.
-     - ``top_ref_bound_ab``, ``subch_ref_edge_ab``, ``subch_ref_edge_ab2``,
-       ``a_check_interval_fits``; ``top_ref_bound_sb`` and
-       ``subch_ref_edge_sb`` to ``subch_ref_edge_sb3`` (failing)
+       the closes of the banks that it refreshes (T_CLOSE and T_SB in the
+       interface specification, Apply). A same-bank set at its bound still
+       blocks ACT only to its current index, so the rule gives each of its
+       four REFSB the close of a bank or ``T_RFCSB``, whichever is longer.
+       Holding ACT off every remaining index instead cost the sequential and
+       random bandwidth targets 7 and 11 points and delayed mitigations.
+     - ``top_ref_bound_ab``, ``top_ref_bound_sb``, ``subch_ref_edge_ab``,
+       ``subch_ref_edge_ab2``, ``subch_ref_edge_sb`` to
+       ``subch_ref_edge_sb3``, ``a_check_interval_fits``
    * - 17
      - A timing apply lowers ``T_WR`` from 255 to 1 and ``T_REFI`` to 64 at
        ``POSTPONE`` 1, just after a write issued under the old ``T_WR``. The
@@ -215,16 +215,19 @@ specification. A test marked failing is in the known-issues list.
        the last REFAB, which the same-bank rule did not count.
      - missed bound
      - An apply into same-bank refresh needs ``T_REFI2`` at least
-       max(``T_RFC1``, ``T_RFCSB``) + 3 ``T_RFCSB`` + T_CLOSE.
+       T_PDX + max(``T_RFC1`` + 32, T_SB) + 3 T_SB.
      - ``lh_csr``, ``top_reduced_ref_apply_balance``
    * - 19
      - Full build, both ranks at their bound in one cycle in same-bank mode
-       with every bank open. Closing each remaining bank with its own PRE
-       takes 64 row-slot cycles beside the REFSB, more than the margin of
-       the rule.
+       with every bank open. The PREs of one index take a row-slot cycle for
+       each bank group of each rank, and mitigation commands, which went
+       ahead of them, could hold the row slot for as long as mitigation work
+       lasted.
      - missed bound
-     - None in this release, because the hold of row 16 is not built.
-     - ``top_ref_bound_sb`` (failing)
+     - The PREs that close the banks of a REFSB at its bound go ahead of
+       mitigation commands, and T_SB keeps 32 cycles for the 16 PREs of both
+       ranks and the issue pipeline.
+     - ``top_ref_bound_sb``, ``lh_sched_chk``
    * - 20
      - An apply leaves same-bank refresh with a set in progress and a
        ``T_REFI2`` that only the new mode's rule checked. The set is
@@ -232,7 +235,7 @@ specification. A test marked failing is in the known-issues list.
        remaining REFSB.
      - missed bound
      - An apply that leaves same-bank refresh also needs ``T_REFI2`` at
-       least 4 ``T_RFCSB`` + T_CLOSE.
+       least T_PDX + 4 T_SB.
      - ``lh_csr``
    * - 21
      - ``T_XS`` of 1023 against an interval of 64 at ``POSTPONE`` 1: after a

@@ -69,7 +69,8 @@ reset, which `lh_top` registers once for each unit instance.
   timing apply carries each rank's refresh balance over, converted when the
   mode changes, and a same-bank set in progress is completed in index order
   across it. A timing apply is refused when an interval cannot hold one
-  refresh and the close of the rank's banks.
+  refresh with the closes of the banks that it refreshes, so a rank keeps its
+  postponement bound under any traffic.
 - RS(10,8) chipkill ECC over GF(2^8), eight codewords per burst, correcting one
   symbol per codeword, with a cross-codeword device check. A device marked
   failed, by software or automatically after a programmed number of corrected
@@ -563,20 +564,6 @@ with its reason. This release misses these targets:
   although a last-level cache would hold its hot set. `top_rh_benign`, which
   scales T and L to its short window, passes with the other three
   generators.
-- Same-bank refresh at its postponement bound under traffic: a set at its
-  bound blocks ACT only to the banks of its current index, so at the shortest
-  `T_REFI2` that the interval rule accepts, demand ACTs can open banks of its
-  later indexes and hold them for `T_RAS`, and the rank passes `POSTPONE`
-  (`top_ref_bound_sb`, `top_reduced_ref_bound_sb` and `subch_ref_edge_sb` to
-  `subch_ref_edge_sb3`, listed). A set at its bound that closed its rank with
-  a PREAB and held ACT off all its remaining indexes kept the bound in those
-  tests, but it cost `top_seq_bw` and `top_rand_bw` their targets (89.2% and
-  61.1%), delayed mitigation ACTs past the bound that `lh_mit_chk` checks
-  (`top_rh_refresh_bound`), left one bank without a sampled mitigation in
-  `top_rh_map_apply`, and on one seed of `top_ref_bound_sb` a write issued
-  ahead of an older write to its line (cause not traced). It is not in this
-  release. Normal and fine-granularity REFAB keep the bound at the edge of
-  the rule (`top_ref_bound_ab`, `subch_ref_edge_ab`, `subch_ref_edge_ab2`).
 - The scheduler's starvation bound is stated (interface specification,
   Starvation bound) and checked on every request by `lh_sched_starve_chk` in
   every subchannel and top-level test, but it is not proved. `make formal`
