@@ -470,9 +470,11 @@ OR across the queue before the winner's fields are selected.
 Row pick
 ~~~~~~~~
 
-Row priority is: refresh at its postponement bound, precharges of banks with
-mitigation work, mitigation activates, precharges and activates for demand
-entries in column priority order, refresh pull-in when idle. The power command
+Row priority is: refresh at its postponement bound, the precharge-all for a
+refresh, precharges of the banks that a REFSB at its bound closes,
+precharges of banks with mitigation work, mitigation activates, precharges
+and activates for demand entries in column priority order, refresh pull-in
+when idle. The power command
 of ``lh_pm`` goes after the mitigation activates and ahead of demand precharges
 (see `Power manager (lh_pm)`_). Readiness vectors are registered, so readiness is ANDed with masks
 decoded from the issue register. A bank is closed in two steps: a registered
@@ -480,6 +482,15 @@ closing bit masks CAS readiness to the bank first, and the PRE issues no
 earlier than the next cycle. A bank with mitigation work skips the closing bit
 and is precharged as soon as ``pre_ok`` allows, because ``bank_busy`` already
 masks its CAS readiness.
+
+The banks that a REFSB at its bound closes are those of its index, one in
+each bank group of the rank, so their precharge is picked by a small encoder
+per rank over the bank groups (lowest group first, then lowest rank). Its
+candidates are the closing bits ANDed with ``pre_ok``, ``ref_urgent``,
+``ref_sb`` and the bank selected by ``ref_sb_bank``, all formed in the cycle
+of the pick. Without this level, mitigation precharges and activates could
+hold the row slot for as long as mitigation work lasts, and the REFSB would
+have no bound.
 
 The interval rule of a timing apply is split over two cycles to keep its
 compares and adders off the path from the APB inputs to the active registers.
@@ -972,8 +983,9 @@ banks), with banks that join together ordered by index. A bank is not offered in
 trigger of its own arrives, because the widening moves the low end at the end
 of that cycle and the offer would name the old row. The offer is made from
 the queue flops and the registered readiness. The row picker takes it after a
-refresh at its bound, the precharge-all for it and the PREs of banks with
-mitigation work, and ahead of every demand command. The port of
+refresh at its bound, the precharge-all for it, the PREs that close the banks
+of a REFSB at its bound and the PREs of banks with mitigation work, and ahead
+of every demand command. The port of
 an issued mitigation ACT is the port of the offer that the picker took, which
 ``lh_mit`` keeps for one cycle.
 
@@ -1034,7 +1046,8 @@ Scheduler additions
 The issue register carries two side bits beside ``cmd0``: whether the row
 command came from ``lh_mit`` (``cmd0_mit``) and the port charged for an ACT
 (the port of the demand entry that won the activate, or ``mit_port``). The row
-picker takes ``mit_cmd`` after a refresh at its bound and its precharge-all.
+picker takes ``mit_cmd`` after a refresh at its bound, its precharge-all and
+the precharges of a REFSB at its bound.
 The demand activates see ``act_allowed`` without the held banks, and the
 scheduler exports ``act_allowed`` and its per-bank view of queued work to
 ``lh_mit``. ``bank_hold`` removes a

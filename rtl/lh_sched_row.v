@@ -466,9 +466,29 @@ module lh_sched_row #(
   wire [BANKS-1:0] pre_candidate = closing_reg & pre_ok;
   reg [BANK_IDX_W-1:0] pre_bank;
   reg [BANK_IDX_W-1:0] mit_pre_bank;
+  reg [RANKS*`LH_BGS-1:0] urgent_pre_group;
+  reg [RANKS-1:0] urgent_pre_found;
+  reg [RANKS*`LH_BG_BITS-1:0] urgent_pre_bg;
   reg [`LH_A_W-1:0] act_addr;
   reg [1:0] act_port;
   reg act_take;
+  reg [3:0] group_pre;
+  integer group;
+
+  // closes for a same-bank refresh at its bound, at most one bank per group of each rank
+  always @* begin
+    for (r = 0; r < RANKS; r = r + 1) begin
+      urgent_pre_bg[r*`LH_BG_BITS+:`LH_BG_BITS] = {`LH_BG_BITS{1'b0}};
+      for (group = `LH_BGS - 1; group >= 0; group = group - 1) begin
+        group_pre = pre_candidate[r*`LH_BANKS+group*4+:4];
+        urgent_pre_group[r*`LH_BGS+group] = ref_urgent[r] & ref_sb[r] & group_pre[ref_sb_bank[r*2+:2]];
+        if (urgent_pre_group[r*`LH_BGS+group]) begin
+          urgent_pre_bg[r*`LH_BG_BITS+:`LH_BG_BITS] = group[`LH_BG_BITS-1:0];
+        end
+      end
+      urgent_pre_found[r] = |urgent_pre_group[r*`LH_BGS+:`LH_BGS];
+    end
+  end
 
   always @* begin
     pre_bank = {BANK_IDX_W{1'b0}};
@@ -531,6 +551,15 @@ module lh_sched_row #(
     for (r = 0; r < RANKS; r = r + 1) begin
       if (!chosen && rank_closing_reg[r] && preab_ok[r]) begin
         row_cmd[`LH_C_OP+:4] = `LH_OP_PREAB;
+        row_cmd[`LH_C_RANK] = r[0];
+        chosen = 1'b1;
+      end
+    end
+    for (r = 0; r < RANKS; r = r + 1) begin
+      if (!chosen && urgent_pre_found[r]) begin
+        row_cmd[`LH_C_OP+:4] = `LH_OP_PRE;
+        row_cmd[`LH_C_BANK+:2] = ref_sb_bank[r*2+:2];
+        row_cmd[`LH_C_BG+:`LH_BG_BITS] = urgent_pre_bg[r*`LH_BG_BITS+:`LH_BG_BITS];
         row_cmd[`LH_C_RANK] = r[0];
         chosen = 1'b1;
       end
