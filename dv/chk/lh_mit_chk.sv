@@ -17,6 +17,8 @@ module lh_mit_chk #(
     input logic [           7:0] cfg_t_wr,
     input logic [           9:0] cfg_t_rfc1,
     input logic [     RANKS-1:0] ref_urgent,
+    input logic [     RANKS-1:0] ref_sb,
+    input logic [   RANKS*2-1:0] ref_sb_bank,
     input logic [           7:0] cfg_t_rrd_s,
     input logic [           7:0] cfg_t_rrd_l,
     input logic [           9:0] cfg_t_rfcsb,
@@ -177,6 +179,20 @@ module lh_mit_chk #(
   assign preab_cost = 2 * close_cost + longint'(cfg_t_faw);
   longint other_cost;
   assign other_cost = 3 + longint'(cfg_t_rrd_s) + longint'(cfg_t_rrd_l) + longint'(cfg_t_faw);
+
+  // a PRE in cmd0 that closes a bank for a REFSB at its bound, judged by the refresh state of its pick
+  logic [RANKS-1:0] ref_urgent_q;
+  logic [RANKS-1:0] ref_sb_q;
+  logic [RANKS*2-1:0] ref_sb_bank_q;
+  always_ff @(posedge clk) begin
+    ref_urgent_q <= ref_urgent;
+    ref_sb_q <= ref_sb;
+    ref_sb_bank_q <= ref_sb_bank;
+  end
+  int pre_rank;
+  assign pre_rank = (RANKS > 1) ? int'(row_rank) : 0;
+  wire sb_close = row_pre && ref_urgent_q[pre_rank] && ref_sb_q[pre_rank] &&
+      (cmd0[`LH_C_BANK+:2] == ref_sb_bank_q[pre_rank*2+:2]);
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mit_idle |-> (queue_count == '0))
@@ -345,9 +361,10 @@ module lh_mit_chk #(
     wire own_refsb = row_refsb && (bank_rank == my_rank) && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]);
     wire own_preab = row_preab && (bank_rank == my_rank) && ref_urgent[my_rank];
     wire other_refresh = (row_ref || row_preab) && !own_refab && !own_refsb && !own_preab;
+    wire other_sb_close = sb_close && !((bank_rank == my_rank) && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]));
     longint refresh_cost;
     assign refresh_cost = own_refab ? refab_cost : own_refsb ? refsb_cost : own_preab ? preab_cost :
-        other_refresh ? other_cost : 0;
+        other_refresh ? other_cost : other_sb_close ? 1 : 0;
 
     logic retire_late;
     logic head_late;
@@ -618,6 +635,8 @@ bind lh_subch lh_mit_chk u_lh_mit_chk (
     .cfg_t_wr(cfg_t_wr),
     .cfg_t_rfc1(cfg_t_rfc1),
     .ref_urgent(ref_urgent),
+    .ref_sb(ref_sb),
+    .ref_sb_bank(ref_sb_bank),
     .cfg_t_rrd_s(cfg_t_rrd_s),
     .cfg_t_rrd_l(cfg_t_rrd_l),
     .cfg_t_rfcsb(cfg_t_rfcsb),

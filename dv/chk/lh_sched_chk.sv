@@ -75,6 +75,8 @@ module lh_sched_chk #(
     input logic [RANKS-1:0]           ref_urgent,
     input logic [RANKS-1:0]           ref_sb,
     input logic [RANKS*2-1:0]         ref_sb_bank,
+    input logic                       run,
+    input logic [BANKS-1:0]           pre_ok,
     input logic [BANKS-1:0]           open_settled,
     input logic [BANKS-1:0]           closing_reg,
     input logic [BANKS-1:0]           aged_stop,
@@ -195,6 +197,41 @@ module lh_sched_chk #(
                    ref_sb_q[row_rank] && int'(row_bank % 4) != int'(ref_sb_bank_q[row_rank*2+:2]))
   else $error("lh_sched_chk: ACT to bank %0d that the urgent refresh of rank %0d targets",
               row_bank, row_rank);
+
+  // the closes of a same-bank refresh at its bound follow only the refresh commands at their
+  // bound and the precharge-all for a refresh, and go ahead of mitigation and power commands
+  logic [BANKS-1:0] sb_close_ready;
+  logic [BANKS-1:0] sb_close_ready_q;
+  logic run_q;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      int r;
+      r = b / `LH_BANKS;
+      sb_close_ready[b] = ref_urgent[r] && ref_sb[r] && (b % 4) == int'(ref_sb_bank[r*2+:2]) &&
+          closing_reg[b] && pre_ok[b];
+    end
+  end
+  always @(posedge clk) begin
+    sb_close_ready_q <= sb_close_ready;
+    run_q <= run;
+  end
+
+  wire row_power = (row_op == `LH_OP_PDE) || (row_op == `LH_OP_PDX) || (row_op == `LH_OP_SRE) ||
+      (row_op == `LH_OP_SRX);
+  wire row_urgent_ref = ((row_op == `LH_OP_REFAB) || (row_op == `LH_OP_REFSB)) && ref_urgent_q[row_rank];
+
+  a_sb_close_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (sb_close_ready_q != 0) && run_q |->
+                   !cmd0_mit && !row_power &&
+                   (row_urgent_ref || (row_op == `LH_OP_PREAB) ||
+                    ((row_op == `LH_OP_PRE) && sb_close_ready_q[row_bank])))
+  else $error("lh_sched_chk: row command %0d to bank %0d (mitigation %0b) ahead of the close of banks %h for an urgent REFSB",
+              row_op, row_bank, cmd0_mit, sb_close_ready_q);
+
+  cp_sb_close_beside_mit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (sb_close_ready != 0) && ((bank_busy & pre_ok & ~sb_close_ready) != 0));
 
   // row claim model
   // The queue views of aged free entries are rebuilt here from the entry arrays, one cycle
@@ -591,6 +628,8 @@ bind lh_sched lh_sched_chk u_lh_sched_chk (
     .ref_urgent(ref_urgent),
     .ref_sb(ref_sb),
     .ref_sb_bank(ref_sb_bank),
+    .run(run),
+    .pre_ok(row_pre_ok),
     .open_settled(u_row.open_settled_reg),
     .closing_reg(u_row.closing_reg),
     .aged_stop(u_row.aged_stop_reg),
