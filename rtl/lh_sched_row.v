@@ -466,7 +466,7 @@ module lh_sched_row #(
   wire [BANKS-1:0] pre_candidate = closing_reg & pre_ok;
   reg [BANK_IDX_W-1:0] pre_bank;
   reg [BANK_IDX_W-1:0] mit_pre_bank;
-  reg [RANKS*`LH_BGS-1:0] urgent_pre_group;
+  reg [RANKS*`LH_BGS-1:0] sb_pre_group;
   reg [RANKS-1:0] urgent_pre_found;
   reg [RANKS*`LH_BG_BITS-1:0] urgent_pre_bg;
   reg [`LH_A_W-1:0] act_addr;
@@ -476,17 +476,19 @@ module lh_sched_row #(
   integer group;
 
   // closes for a same-bank refresh at its bound, at most one bank per group of each rank
+  // ref_urgent enters only at the last AND, because its path through the ACT picks to cmd0 is
+  // the longest of the unit
   always @* begin
     for (r = 0; r < RANKS; r = r + 1) begin
       urgent_pre_bg[r*`LH_BG_BITS+:`LH_BG_BITS] = {`LH_BG_BITS{1'b0}};
       for (group = `LH_BGS - 1; group >= 0; group = group - 1) begin
         group_pre = pre_candidate[r*`LH_BANKS+group*4+:4];
-        urgent_pre_group[r*`LH_BGS+group] = ref_urgent[r] & ref_sb[r] & group_pre[ref_sb_bank[r*2+:2]];
-        if (urgent_pre_group[r*`LH_BGS+group]) begin
+        sb_pre_group[r*`LH_BGS+group] = group_pre[ref_sb_bank[r*2+:2]];
+        if (sb_pre_group[r*`LH_BGS+group]) begin
           urgent_pre_bg[r*`LH_BG_BITS+:`LH_BG_BITS] = group[`LH_BG_BITS-1:0];
         end
       end
-      urgent_pre_found[r] = |urgent_pre_group[r*`LH_BGS+:`LH_BGS];
+      urgent_pre_found[r] = ref_urgent[r] & ref_sb[r] & (|sb_pre_group[r*`LH_BGS+:`LH_BGS]);
     end
   end
 
