@@ -1203,8 +1203,8 @@ of the bank's index adds 2 · (4 · T_RFCSB + T_RP + T_RAS + T_WR + 8) + T_FAW,
 and each PREAB of the bank's rank for a refresh at its postponement bound
 adds 2 · (T_RP + T_RAS + T_WR + 8) + T_FAW.
 Every other REFAB, REFSB or PREAB of the subchannel adds 3 + T_RRD_S +
-T_RRD_L + T_FAW, and every PRE that closes a bank of another index for a
-REFSB at its bound adds 1. The timing values are those programmed, in controller
+T_RRD_L + T_FAW, and every PRE that closes a bank for a REFSB at its bound
+adds 1. The timing values are those programmed, in controller
 cycles, and T_RRD_S is at least 1.
 
 The bound follows from the order of the row slot and the request order among

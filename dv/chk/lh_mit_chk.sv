@@ -361,10 +361,9 @@ module lh_mit_chk #(
     wire own_refsb = row_refsb && (bank_rank == my_rank) && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]);
     wire own_preab = row_preab && (bank_rank == my_rank) && ref_urgent[my_rank];
     wire other_refresh = (row_ref || row_preab) && !own_refab && !own_refsb && !own_preab;
-    wire other_sb_close = sb_close && !((bank_rank == my_rank) && (cmd0[`LH_C_BANK+:2] == BANK_INDEX[1:0]));
     longint refresh_cost;
     assign refresh_cost = own_refab ? refab_cost : own_refsb ? refsb_cost : own_preab ? preab_cost :
-        other_refresh ? other_cost : other_sb_close ? 1 : 0;
+        other_refresh ? other_cost : sb_close ? 1 : 0;
 
     logic retire_late;
     logic head_late;

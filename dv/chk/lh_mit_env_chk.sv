@@ -17,6 +17,8 @@ module lh_mit_env_chk #(
     input logic [          9:0] cfg_t_rfc1,
     input logic [          9:0] cfg_t_rfcsb,
     input logic [    RANKS-1:0] ref_urgent,
+    input logic [    RANKS-1:0] ref_sb,
+    input logic [  RANKS*2-1:0] ref_sb_bank,
     input logic [`LH_CMD_W-1:0] cmd0,
     input logic                 cmd0_mit,
     input logic [`LH_CMD_W-1:0] cmd1,
@@ -52,6 +54,8 @@ module lh_mit_env_chk #(
   logic [`LH_CMD_W-1:0] mit_cmd_q;
   logic [BANKS-1:0] demand_q;
   logic [BANKS-1:0] close_q;
+  logic [RANKS-1:0] sb_urgent_q;
+  logic [RANKS*2-1:0] sb_bank_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) reset_done <= 1'b0;
@@ -60,16 +64,24 @@ module lh_mit_env_chk #(
     mit_cmd_q <= mit_cmd;
     demand_q <= act_allowed & ~bank_hold;
     close_q <= bank_busy & bank_open;
+    sb_urgent_q <= ref_urgent & ref_sb;
+    sb_bank_q <= ref_sb_bank;
   end
 
-  // the offer in the row slot, after a refresh at its bound, a PREAB and the PREs of busy banks
+  // a PRE that closes a bank for a REFSB at its bound also goes ahead of the offer
+  int sb_rank;
+  assign sb_rank = (RANKS > 1) ? int'(row_rank) : 0;
+  wire row_sb_close = row_pre && sb_urgent_q[sb_rank] && (cmd0[`LH_C_BANK+:2] == sb_bank_q[sb_rank*2+:2]);
+
+  // the offer in the row slot, after a refresh at its bound, a PREAB, the PREs of a REFSB at its
+  // bound and the PREs of busy banks
   a_mit_forward :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_done) cmd0_mit |-> mit_valid_q && cmd0 == mit_cmd_q)
   else $error("lh_mit_env_chk: mitigation ACT in the issue register that was not offered");
 
   a_mit_first :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
-                   mit_valid_q |-> cmd0_mit || (row_pre && close_q[row_bank]) || row_rank_wide)
+                   mit_valid_q |-> cmd0_mit || (row_pre && close_q[row_bank]) || row_sb_close || row_rank_wide)
   else $error("lh_mit_env_chk: offer passed over by row command %0d to bank %0d", row_op, row_bank);
 
   // what the contract proof assumes of lh_mit
@@ -266,6 +278,8 @@ bind lh_subch lh_mit_env_chk u_lh_mit_env_chk (
     .cfg_t_rfc1(cfg_t_rfc1),
     .cfg_t_rfcsb(cfg_t_rfcsb),
     .ref_urgent(ref_urgent),
+    .ref_sb(ref_sb),
+    .ref_sb_bank(ref_sb_bank),
     .cmd0(cmd0),
     .cmd0_mit(cmd0_mit),
     .cmd1(cmd1),
