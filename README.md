@@ -411,10 +411,10 @@ machine (3.8 GB).
 | cells and area, full build | none set | 1,424,458 cells, 204,519.3 um2 with 270 tiles | `make synth` |
 | worst setup slack, reduced build | 0 or more | +221.0 ps, no failing endpoint, before the starvation changes (not timed since) | `make synth LH_BUILD=reduced` |
 | cells and area, reduced build | none set | 561,419 cells, 87,700.5 um2 (560,474 cells and 87,568.0 um2 before the starvation changes) | `make synth LH_BUILD=reduced` |
-| lh_sched, one copy | 0 or more | +26.0 ps, no failing endpoint; 380,678 cells, 43,198.0 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
+| lh_sched, one copy | 0 or more | +64.3 ps, no failing endpoint; 380,919 cells, 43,239.4 um2 with 13 tiles | `make synth-unit UNIT=lh_sched` |
 | lh_mit, one copy | 0 or more | +217.4 ps; 128,438 cells, 14,863.9 um2 | `make synth-unit UNIT=lh_mit` |
 | lh_bank, one copy | 0 or more | +502.7 ps; 35,429 cells, 4,242.0 um2 | `make synth-unit UNIT=lh_bank` |
-| lh_csr | 0 or more | +306.5 ps; 21,433 cells, 2,844.5 um2 | `make synth-unit UNIT=lh_csr` |
+| lh_csr | 0 or more | +193.2 ps; 20,922 cells, 2,811.4 um2 | `make synth-unit UNIT=lh_csr` |
 | lh_axi, one copy | 0 or more | 58,382 cells, 12,054.9 um2 with 43 tiles, before the read table change | `make synth-unit UNIT=lh_axi` |
 | lh_ecc, one copy | 0 or more | +1,394.0 ps; 36,590 cells | `make synth-unit UNIT=lh_ecc` |
 | lh_rh, one copy | 0 or more | +1,019.5 ps; 33,652 cells | `make synth-unit UNIT=lh_rh` |
@@ -443,7 +443,7 @@ ps.
 | lh_map | 880 | 114.2 | 1,031 | 0 | 0 | +1,710.1 | +72.8 | +1,940.7 | +34.7 | `make pnr UNIT=lh_map` |
 | lh_ref | 1,665 | 202.3 | 1,718 | 0 | 0 | +893.9 | +75.7 | +1,058.4 | +33.7 | `make pnr UNIT=lh_ref` |
 | lh_phy | 24,325 and 14 tiles | 4,263.8 | 26,809 | 0 | 0 | +1,046.4 | +23.0 | +1,260.3 | +12.8 | `make pnr UNIT=lh_phy` |
-| lh_csr | 21,165 | 2,900.1 | 21,202 | 0 | 0 | +240.5 | +63.9 | +1,126.5 | +32.9 | `make pnr UNIT=lh_csr` |
+| lh_csr | 21,057 | 2,894.4 | 21,101 | 0 | 0 | +114.5 | +60.6 | +1,034.9 | +28.3 | `make pnr UNIT=lh_csr` |
 | lh_bank | 36,504 | 4,435.6 | 36,493 | 0 | 0 | +266.2 | +83.9 | +759.7 | +32.6 | `make pnr UNIT=lh_bank` |
 | lh_ecc | 38,614 | 5,144.0 | 40,636 | 0 | 0 | +1,002.0 | +89.4 | +1,594.1 | +38.1 | `make pnr UNIT=lh_ecc` |
 
@@ -457,9 +457,9 @@ at 25% and 255 at 22%), so `syn/config.mk` gives lh_phy a core utilization of
 25% and `syn/fastroute_lh_phy.tcl`, which takes 5% off instead. Global routing
 then ends with no overflow, and detailed routing reaches no violation after 22
 passes (11,007 after the first), in 2 h 9 min and 10.9 GB on 4 threads.
-lh_csr closes hold with 170 buffers from the clock tree step (492 endpoints
-before repair), and its detailed routing reaches no violation after 5 passes
-(4,400 after the first) in 26 minutes and 7.3 GB on 3 threads. lh_bank needs
+lh_csr closes hold with 189 buffers from the clock tree step (423 endpoints
+before repair), and its detailed routing reaches no violation after 7 passes
+(5,005 after the first) in 30 minutes and 7.5 GB on 3 threads. lh_bank needs
 no hold buffer, and its detailed routing reaches no violation after 7 passes
 (5,735 after the first) in 34 minutes and 10.7 GB on 3 threads. lh_ecc
 needs no hold buffer either, and its detailed routing reaches no violation
@@ -482,7 +482,7 @@ Gate-level tests:
 |---|---|---|---|---|
 | lh_map unit testbench (`lh_map_full`) | routed lh_map | Verilator 5.052, ASAP7 cell models | passes | `make gate-lh_map` |
 | reset from X, every control output known for 256 cycles | reduced build, 560,474 cells | Icarus Verilog 13.0 | passes, no unknown control output in 256 cycles, 215 s with the compile | `make gate-reset` |
-| lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052, ASAP7 cell models | passes, 72 s run | `make gate-lh_csr` |
+| lh_csr unit testbench (`lh_csr`) | routed lh_csr | Verilator 5.052, ASAP7 cell models | passes, 92 s run | `make gate-lh_csr` |
 | plain cell models against the stock ones | 201 ASAP7 RVT cells | Verilator 5.052 | passes, no mismatch | `make gate-cells` |
 | top-level mode `random` (256 bursts, 3,366 cycles) | reduced-build RTL with `LH_GATE` | Verilator 5.052 | passes, 153 s build and 1.9 s run | `make gate-top-rtl` |
 | top-level mode `random` | reduced build, 618,780 cells and 166 RAM macros, plain cell models | Verilator 5.052 | not run, two hierarchical builds killed out of memory (4.8 GB first pass beside the block builds, 12 of 36 blocks verilated), two flat builds of an earlier netlist unfinished after 14 and 35 minutes | `make gate-top` |
