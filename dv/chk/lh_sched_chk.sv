@@ -7,6 +7,7 @@ module lh_sched_chk #(
     parameter int WQ = `LH_WQ_DEPTH
 ) (
     input logic                       clk,
+    input logic                       queue_clk,
     input logic                       rst_n,
     input logic [`LH_PORTS-1:0]       rd_voq_valid,
     input logic [`LH_PORTS-1:0]       rd_voq_ready,
@@ -111,19 +112,23 @@ module lh_sched_chk #(
   assign row_bank = int'(cmd0[`LH_C_RANK]) * `LH_BANKS + int'(cmd0[`LH_C_BG+:3]) * 4 + int'(cmd0[`LH_C_BANK+:2]);
   assign col_bank = int'(cmd1[`LH_C_RANK]) * `LH_BANKS + int'(cmd1[`LH_C_BG+:3]) * 4 + int'(cmd1[`LH_C_BANK+:2]);
 
+  // Handshakes and insertions are checked on the queue clock. The scheduler clock is gated
+  // while both queues are empty, so the first insertion after idle has no edge of its own.
+
   // handshakes
   logic [`LH_PORTS-1:0] wr_ready_q;
-  always @(posedge clk) wr_ready_q <= wr_voq_ready;
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_voq_ready & ~rd_park) && $onehot0(wr_voq_ready))
+  always @(posedge queue_clk) wr_ready_q <= wr_voq_ready;
+  assert property (@(posedge queue_clk) disable iff (!rst_n)
+                   $onehot0(rd_voq_ready & ~rd_park) && $onehot0(wr_voq_ready))
   else $error("lh_sched_chk: more than one head taken per queue");
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_park & ~rd_voq_ready) == 0)
+  assert property (@(posedge queue_clk) disable iff (!rst_n) (rd_park & ~rd_voq_ready) == 0)
   else $error("lh_sched_chk: head held without leaving its VOQ");
 
   // reads of one port and bank enter the queue in VOQ order, held or not
   localparam int BankKeyW = 6;
   typedef logic [BankKeyW+1:0] bank_key_t;
   logic [`LH_RQ_W-1:0] voq_order[bank_key_t][$];
-  always @(posedge clk) begin
+  always @(posedge queue_clk) begin
     if (!rst_n) begin
       voq_order.delete();
     end else begin
@@ -144,10 +149,10 @@ module lh_sched_chk #(
       end
     end
   end
-  assert property (@(posedge clk) disable iff (!rst_n) ((rd_voq_ready & ~rd_voq_valid) == 0) &&
+  assert property (@(posedge queue_clk) disable iff (!rst_n) ((rd_voq_ready & ~rd_voq_valid) == 0) &&
                    ((wr_voq_ready & ~wr_voq_valid) == 0))
   else $error("lh_sched_chk: ready without valid");
-  assert property (@(posedge clk) disable iff (!rst_n) wr_insert |=> ((wr_data_valid & wr_ready_q) != 0))
+  assert property (@(posedge queue_clk) disable iff (!rst_n) wr_insert |=> ((wr_data_valid & wr_ready_q) != 0))
   else $error("lh_sched_chk: write data missing the cycle after insertion");
   assert property (@(posedge clk) disable iff (!rst_n)
                    merge_valid |-> (wq_valid[merge_slot] && wq_partial[merge_slot] &&
@@ -386,7 +391,7 @@ module lh_sched_chk #(
     end else begin
       model_owed <= model_owed_next;
       for (int i = 0; i < WQ; i++)
-        if (wq_insert && wq_free_idx == i) model_yield[i] <= 1'b0;
+        if (!wq_valid[i]) model_yield[i] <= 1'b0;
         else if (row_op == `LH_OP_ACT && act_write_q && !cmd0_mit && row_bank == int'(wq_addr[i][`LH_A_BANK+:BankIdxW]))
           model_yield[i] <= 1'b0;
         else if (aged_free_miss[i] &&
@@ -415,17 +420,17 @@ module lh_sched_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) |(model_owed & act_allowed));
 
   // insertion order of every entry, writes of a cycle ahead of its read
-  longint cycle;
+  longint queue_cycle;
   longint rq_stamp[RQ];
   longint wq_stamp[WQ];
 
-  always @(posedge clk) begin
+  always @(posedge queue_clk) begin
     if (!rst_n) begin
-      cycle <= 0;
+      queue_cycle <= 0;
     end else begin
-      cycle <= cycle + 1;
-      if (rq_insert) rq_stamp[rq_free_idx] <= 2 * cycle + 1;
-      if (wq_insert) wq_stamp[wq_free_idx] <= 2 * cycle;
+      queue_cycle <= queue_cycle + 1;
+      if (rq_insert) rq_stamp[rq_free_idx] <= 2 * queue_cycle + 1;
+      if (wq_insert) wq_stamp[wq_free_idx] <= 2 * queue_cycle;
     end
   end
 
@@ -512,11 +517,11 @@ module lh_sched_chk #(
   end
 
   // scrub insertion waits for a cycle without a port insertion of its kind
-  assert property (@(posedge clk) disable iff (!rst_n) !(scrub_rd_ready && rd_insert))
+  assert property (@(posedge queue_clk) disable iff (!rst_n) !(scrub_rd_ready && rd_insert))
   else $error("lh_sched_chk: scrub read inserted beside a port read");
-  assert property (@(posedge clk) disable iff (!rst_n) !(scrub_wr_ready && wr_insert))
+  assert property (@(posedge queue_clk) disable iff (!rst_n) !(scrub_wr_ready && wr_insert))
   else $error("lh_sched_chk: scrub write-back taken beside a port write");
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_wr_ready |-> scrub_wr_drop || wq_insert)
+  assert property (@(posedge queue_clk) disable iff (!rst_n) scrub_wr_ready |-> scrub_wr_drop || wq_insert)
   else $error("lh_sched_chk: scrub write-back taken without insertion or drop");
 
   wire inputs_unused = ^{rd_insert_port};
@@ -525,6 +530,7 @@ endmodule
 
 bind lh_sched lh_sched_chk u_lh_sched_chk (
     .clk(clk),
+    .queue_clk(queue_clk),
     .rst_n(rst_n),
     .rd_voq_valid(rd_voq_valid),
     .rd_voq_ready(rd_voq_ready),
