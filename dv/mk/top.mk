@@ -56,6 +56,9 @@ $(foreach m,$(TOP_APPLY_MODES) ref_apply_balance,$(eval $(call vtest_shared,top_
 TOP_MODES := random decerr ue reset phy_err scrub seq_bw rand_bw refresh qos_starve same_id_line \
 	partial_urgent single_writer merge_chain merge_ue one_port_rate
 
+# the first write of a pair to one line inserted while the scheduler clock is gated
+TOP_MODES += gated_insert
+
 $(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
 # tracker and mitigation, full build only

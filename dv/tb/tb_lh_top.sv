@@ -1069,6 +1069,9 @@ module tb_lh_top;
       "decerr": traffic.run_decerr();
       "ue": traffic.run_ue();
       "reset": traffic.run_reset();
+`ifndef LH_GATE
+      "gated_insert": traffic.run_gated_insert(16);
+`endif
       "phy_err": traffic.run_phy_err();
       "scrub": traffic.run_scrub();
       "seq_bw": traffic.run_bandwidth_target(1'b1, "seq_bw", 90.0);

@@ -14,6 +14,13 @@
   longint idle_gated[2][4];
   longint idle_tracker_ram[2];
 
+  // scheduler clock of every subchannel gated
+  wire sched_gated = !dut.g_sub[0].u_subch.gate_enable[1]
+`ifndef LH_REDUCED
+      && !dut.g_sub[1].u_subch.gate_enable[1]
+`endif
+      ;
+
   // gated cycles and tracker RAM accesses, counted at the enables themselves
   always @(posedge clk) begin
     if (idle_probe_on) begin

@@ -223,6 +223,58 @@
       run_random(8);
     endtask
 
+`ifndef LH_GATE
+    // Requests to one line sent while the scheduler clock of every subchannel is gated, after
+    // a reset that follows traffic in every queue slot. The first request of each pair is then
+    // inserted on a queue clock edge alone: a write and a second write to its line, read back
+    // once both are done, or a read and then a write to its line.
+    task automatic run_gated_insert(int pairs);
+      for (int i = 0; i < 1024; i++)
+        agents[i % 4].queue_burst(make_burst(i % 3 != 0, 0, ({$urandom, $urandom} % capacity_lines()) * 64, 1, 6,
+                                             `LH_BURST_INCR, 0));
+      wait_idle(100000);
+
+      foreach (agents[p]) begin
+        agents[p].reset_port();
+        agents[p].ports_open = 1'b0;
+      end
+      lh_mem_reset();
+      rst_n = 1'b0;
+      repeat (16) @(negedge clk);
+      rst_n = 1'b1;
+      tb_lh_top_configure(1, 1, 1248, 624, 0);
+      apb_run_queue();
+      while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
+      tb_lh_top_enable();
+      foreach (agents[p]) agents[p].ports_open = 1'b1;
+      apb_run_queue();
+
+      for (int i = 0; i < pairs; i++) begin
+        longint line;
+        int gated;
+        int port;
+        line = {$urandom, $urandom} % capacity_lines();
+        port = i % 4;
+        gated = 0;
+        waiting_for = "scheduler clocks gated";
+        while (gated < 8) begin
+          @(negedge clk);
+          gated = sched_gated ? gated + 1 : 0;
+        end
+        if (i % 2 == 0) begin
+          agents[port].queue_burst(make_burst(1'b1, 1, line * 64, 1, 6, `LH_BURST_INCR, 0));
+          agents[port].queue_burst(make_burst(1'b1, 2, line * 64, 1, 6, `LH_BURST_INCR, 0));
+          wait_idle(10000);
+          agents[port].queue_burst(make_burst(1'b0, 3, line * 64, 1, 6, `LH_BURST_INCR, 0));
+        end else begin
+          agents[port].queue_burst(make_burst(1'b0, 3, line * 64, 1, 6, `LH_BURST_INCR, 0));
+          agents[port].queue_burst(make_burst(1'b1, 1, line * 64, 1, 6, `LH_BURST_INCR, 0));
+        end
+        wait_idle(10000);
+      end
+    endtask
+`endif
+
     // steady-state bandwidth: every port kept busy, bytes on R and W counted over the window
     // after the warm-up, in percent of the build's peak of one line per subchannel per cycle
     task automatic run_bandwidth(bit sequential, longint warmup, longint window, output real percent);
