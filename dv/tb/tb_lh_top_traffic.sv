@@ -233,21 +233,7 @@
         agents[i % 4].queue_burst(make_burst(i % 3 != 0, 0, ({$urandom, $urandom} % capacity_lines()) * 64, 1, 6,
                                              `LH_BURST_INCR, 0));
       wait_idle(100000);
-
-      foreach (agents[p]) begin
-        agents[p].reset_port();
-        agents[p].ports_open = 1'b0;
-      end
-      lh_mem_reset();
-      rst_n = 1'b0;
-      repeat (16) @(negedge clk);
-      rst_n = 1'b1;
-      tb_lh_top_configure(1, 1, 1248, 624, 0);
-      apb_run_queue();
-      while (!(phy_init_done[0] && phy_init_done[1])) @(negedge clk);
-      tb_lh_top_enable();
-      foreach (agents[p]) agents[p].ports_open = 1'b1;
-      apb_run_queue();
+      bring_up(1'b1, 1'b1, 1248, 624);
 
       for (int i = 0; i < pairs; i++) begin
         longint line;
