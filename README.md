@@ -620,6 +620,12 @@ with its reason. This release misses these targets:
 
 Other weaknesses:
 
+- The precharges that close the banks of a REFSB at its bound go ahead of
+  mitigation commands, so that mitigation work cannot delay the REFSB. No
+  test has put such a precharge beside a ready mitigation command: the cover
+  point `cp_sb_close_beside_mit` of `lh_sched_chk` is not reached, and
+  `top_ref_bound_sb` makes no mitigation ACT. The margin of 32 cycles in T_SB
+  for the precharges of both ranks is argued and not measured at its edge.
 - Refresh across a timing apply that leaves same-bank refresh: a rank with a
   set in progress keeps its old mode until the set is complete. If an
   earlier apply lowered `PULLIN` in mid-set, the rest of the set waits for
