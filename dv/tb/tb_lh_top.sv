@@ -1068,8 +1068,9 @@ module tb_lh_top;
 
     refi = T_REFI_RESET;
     refi2 = T_REFI2_RESET;
-    // a set of four REFSB takes 4 x T_RFCSB = 168 cycles, so the interval must be longer
-    if (mode == "refresh" || mode == "pm_refresh") refi2 = 256;
+    // short same-bank intervals, just above the 302 cycles (T_PDX + 4 T_SB) that the interval rule
+    // takes at the reset timing
+    if (mode == "refresh" || mode == "pm_refresh") refi2 = 320;
     bring_up(1, 1, refi, refi2);
 
     case (mode)
