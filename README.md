@@ -352,16 +352,16 @@ random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| tests | every test passes or is listed | 219 tests, 7 of them listed in `dv/known_issues.txt`. No whole run was made on this commit. The last whole run (see `.ci/run` below) was made on the commit before the row picker's hold of a same-bank set's remaining indexes was taken out: 211 passed, 2 listed failed, and 6 failed (`top_seq_bw`, `top_rand_bw`, `top_rh_refresh_bound`, `top_rh_map_apply` and `top_ref_bound_sb` from that hold, and `top_rh_benign_acts_seqbw` stopped at its limit of 1,800 CPU seconds, against about 930 alone, under the load of two layouts and other builds). On this commit the subchannel tests of refresh, the reduced-build refresh and apply tests and `lh_csr` were rerun and pass or fail as listed | `make test` |
-| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.6% (3,036 of 3,048 points) | `make coverage` |
-| branch coverage, the same | 90% | 98.9% (1,274 of 1,288) | `make coverage` |
+| tests | every test passes or is listed | 221 tests: 219 pass and 2 are listed in `dv/known_issues.txt` (`lh_rh_benign`, `top_rh_back_to_back_trc3`), in the `.ci/run` below | `make test` |
+| line coverage of the shipped RTL, both builds, whole suite | 90% | 99.6% (3,117 of 3,129 points) | `make coverage` |
+| branch coverage, the same | 90% | 98.9% (1,312 of 1,326) | `make coverage` |
 | cover points of the test plan | every one hit | 94 of 94 | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 474 s, in the `.ci/run` of the previous release | `make formal` |
+| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 500 s, in the `.ci/run` below | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
-| mutant rows in CI | every row killed | 41 of 41 live rows killed in 2,355 s in the `.ci/run` of the previous release; m016 and m030 waived, m026, m034, m041 and m053 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
-| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | not run on this commit. The run on the commit before the hold was taken out, beside two layouts and test builds on 8 cores: lint 522 s and elab 322 s from the start, `make test` to 3,058 s with the failures above, coverage lines 99.6%, branches 98.9%, 94 of 94 cover points, failed on the coverage data of three failing tests; formal and mutants (32 of 41 rows killed by then) were still running when this README was written. The time on 2 cores is not known | `.ci/run` |
+| mutant rows in CI | every row killed | 41 of 41 live rows killed in 2,265 s in the `.ci/run` below; m016 and m030 waived, m026, m034, m041 and m053 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
+| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | passes in 3,374 s (56 minutes) on 8 cores with nothing else running, on the commit before this README change: lint 355 s, elab 196 s, `make test` 2,873 s, coverage 4 s, formal 500 s, mutants 2,265 s from 1,070 s. The longest run was `top_rh_benign_acts_seqbw` (2,194 s wall, 2,122 CPU s). The time on 2 cores is not known; `make ci` takes about 12,750 CPU seconds, which on 2 cores is over 100 minutes | `.ci/run` |
 
 The coverage figures are of that run.
 
