@@ -265,6 +265,15 @@ run_tests() {
   echo "$result"
 }
 
+# Under make ci the rows start beside make test, which leaves MUTANT_AFTER once every unit test
+# has run, so a baseline waits for the test's result until then.
+wait_result() {
+  [ -n "${MUTANT_AFTER:-}" ] || return 0
+  while [ ! -s "$RESULTS/$1" ] && [ ! -e "$MUTANT_AFTER" ]; do
+    sleep 10
+  done
+}
+
 # the unmutated rtl must pass the test, or a kill means nothing
 baseline() {
   # dir is set apart, because a local list expands every word before it assigns test
@@ -274,6 +283,7 @@ baseline() {
     cat "$dir/result"
     return
   fi
+  wait_result "$test"
   # a result of make test from this checkout serves as the baseline
   if [ -f "$RESULTS/$test" ] && [ -z "$(git status --porcelain -- rtl 2>/dev/null)" ]; then
     mkdir -p "$dir"
@@ -419,19 +429,11 @@ cmd_run() {
   [ ${#ids[@]} -gt 0 ] || { echo "no rows"; return 0; }
   rm -rf "$WORK/base"
 
-  # baselines first, so parallel rows never build the same one
-  local test tests bin
-  tests=$(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE"; done |
-    tr ',' '\n' | sort -u)
-  for test in $tests; do
-    echo "baseline $test $(baseline "$test")"
-  done
-
-  # A baseline taken from make test built nothing here. Every binary that two or more rows
-  # build is first built once from the unmutated rtl, so that each row finds the objects of
-  # unchanged rtl in the cache. A row's own build is no seed for the others, because a
-  # mutation often changes the generated headers, which every object includes.
-  local id leaders=() rest=() shared=()
+  # Every binary that two or more rows build is first built once from the unmutated rtl, so
+  # that each row finds the objects of unchanged rtl in the cache. A row's own build is no seed
+  # for the others, because a mutation often changes the generated headers, which every object
+  # includes. These builds need no baseline, so under make ci they run while make test does.
+  local test tests bin id leaders=() rest=() shared=()
   local -A lead followers
   for id in "${ids[@]}"; do
     test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE" | cut -d, -f1)
@@ -448,6 +450,13 @@ cmd_run() {
     [ "${followers[$bin]}" -eq 0 ] || shared+=("$bin")
   done
   printf '%s\n' "${shared[@]}" | xargs -r -P "$JOBS" -I{} "$0" warm {}
+
+  # baselines before the rows, so parallel rows never build the same one
+  tests=$(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$TABLE"; done |
+    tr ',' '\n' | sort -u)
+  for test in $tests; do
+    echo "baseline $test $(baseline "$test")"
+  done
 
   # the rows of the largest binaries start first
   mapfile -t leaders < <(for bin in "${!lead[@]}"; do printf '%d\t%s\n' "${followers[$bin]}" "${lead[$bin]}"; done |
