@@ -19,7 +19,9 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
 	--x-initial unique --x-assign unique -I$(RTLDIR) -Isw -Idv/chk \
 	-CFLAGS "-I$(CURDIR)/sw -I$(CURDIR)/dv/cmodel" -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
-# line, branch and cover-point coverage in every test build, COVERAGE=0 leaves it out (mutant runs)
+# line, branch and cover-point coverage in every test build but top_plain, COVERAGE=0 leaves it
+# out of all of them (mutant runs)
+VFLAGS_PLAIN := $(VFLAGS)
 COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
 VFLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
@@ -36,12 +38,12 @@ MUTANT_OBJCACHE ?= $(CURDIR)/$(BUILD)/objcache
 OBJCACHE_SCOPE ?= global
 export OBJCACHE MUTANT_OBJCACHE OBJCACHE_SCOPE
 
-# vbuild(build, top, sources, extra verilator flags): one testbench binary
+# vbuild(build, top, sources, extra verilator flags, flags instead of VFLAGS): one testbench binary
 # sources name rtl files as $(RTLDIR)/file.v so that mutants can swap the rtl folder
 define vbuild
 $(BUILD)/$(1)/V$(2): $(3) $(RTLDIR)/lh_defs.vh
 	@mkdir -p $(BUILD)/$(1)
-	@scripts/timed.sh $(BUILD)/times/build.$(1) $(VERILATOR) $(VFLAGS) $(4) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3) \
+	@scripts/timed.sh $(BUILD)/times/build.$(1) $(VERILATOR) $(or $(5),$(VFLAGS)) $(4) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) $(3) \
 		> $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 endef
 
@@ -91,8 +93,8 @@ tests-unit:
 		touch $(BUILD)/units.done
 
 # merges the data files that make test left and reports, it builds and runs nothing
-# tests without rtl write no data
-COV_NONE := lh_ras_model lh_rh_model lh_rh_benign
+# tests without rtl and the runs of top_plain write no data
+COV_NONE := lh_ras_model lh_rh_model lh_rh_benign $(TOP_PLAIN)
 
 coverage:
 	@scripts/coverage.py --build $(BUILD) --known $(XFAIL_FILE) --exclusions dv/coverage/exclusions.txt \

@@ -16,38 +16,49 @@ TOP_VFLAGS := --output-groups 24 --output-split-cfuncs 1000 -Idv/tb
 
 $(eval $(call vtest,top_smoke,tb_lh_top,$(TOP_SRC),+mode=smoke,$(TOP_VFLAGS)))
 
+# Coverage counters make a top-level run about twice as slow. The longest tracker runs reach no
+# line, branch or cover point that the other tests miss, so they run top_plain, the same build
+# without coverage, and make coverage expects no data of them. A run that becomes the only one
+# to reach a point must leave this list, or the coverage figures drop.
+TOP_PLAIN := $(addprefix top_,rh_benign_acts_seqbw rh_benign rh_map_apply rh_benign_acts_random rh_benign_acts_seq \
+	rh_benign_acts_zipf rh_meter rh_attack_bw_seq_rid rh_attack_bw_rid rh_benign_bw rh_escape rh_benign_bw_seq \
+	rh_benign_bw_write rh_attack_bw_write rh_attack_bw rh_attack_bw_seq)
+$(eval $(call vbuild,top_plain,tb_lh_top,$(TOP_SRC),$(TOP_VFLAGS),$(VFLAGS_PLAIN)))
+top_binary = $(if $(filter $(1),$(TOP_PLAIN)),top_plain,top_smoke)
+TOP_BINARIES := $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_plain/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top
+
 # the mode families are included into the testbench module
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_traffic.sv dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
+$(TOP_BINARIES): dv/tb/tb_lh_top_traffic.sv dv/tb/tb_lh_top_rh.sv dv/tb/tb_lh_top_rh_modes.sv \
 	dv/tb/tb_lh_top_wait.sv dv/tb/tb_lh_top_ecc.sv dv/tb/tb_lh_top_pm.sv dv/cmodel/lh_cmodel_rh.h dv/cmodel/lh_cmodel_ras.h
 
 # idle clock gating against the target of 95% gated cycles per group
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_idle.sv
+$(TOP_BINARIES): dv/tb/tb_lh_top_idle.sv
 
 # the benign port beside an attack at T 256, L 4 and REFS 4, with read lines to the attacked bank
 # timed apart from the others
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_attack.sv
+$(TOP_BINARIES): dv/tb/tb_lh_top_attack.sv
 
 # benign generators at the reset tracker configuration, their ACTs replayed in the tracker model
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_benign.sv dv/cmodel/lh_rh_replay.h
+$(TOP_BINARIES): dv/tb/tb_lh_top_benign.sv dv/cmodel/lh_rh_replay.h
 
 # R and W beats per cycle of one port, both builds
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_rate.sv
+$(TOP_BINARIES): dv/tb/tb_lh_top_rate.sv
 
 # scheduler progress, latency and refresh applies, temp_rate skew
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_apply.sv
+$(TOP_BINARIES): dv/tb/tb_lh_top_apply.sv
 
 TOP_APPLY_MODES := livelock_idle livelock_timing wl_apply ref_apply_mode temp_rate_skew
 
 # same-bank sets across timing applies: the shortest same-bank T_REFI2 that an apply takes, applies
 # one set apart, and applies out of same-bank refresh, all behind a REFSB
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_refset.sv
+$(TOP_BINARIES): dv/tb/tb_lh_top_refset.sv
 TOP_APPLY_MODES += ref_set_short ref_set_reset ref_set_leave
 
 # intervals one below the apply rule, refused, and at it, idle and under traffic
-$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_refbound.sv
+$(TOP_BINARIES): dv/tb/tb_lh_top_refbound.sv
 TOP_APPLY_MODES += ref_bound_ab ref_bound_sb
 
-$(foreach m,$(TOP_APPLY_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+$(foreach m,$(TOP_APPLY_MODES),$(eval $(call vtest_shared,top_$(m),$(call top_binary,top_$(m)),tb_lh_top,+mode=$(m))))
 
 # the balance carried across applies under traffic, reduced build only
 $(foreach m,$(TOP_APPLY_MODES) ref_apply_balance,$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))
@@ -59,7 +70,7 @@ TOP_MODES := random decerr ue reset phy_err scrub seq_bw rand_bw refresh qos_sta
 # the first write of a pair to one line inserted while the scheduler clock is gated
 TOP_MODES += gated_insert
 
-$(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+$(foreach m,$(TOP_MODES),$(eval $(call vtest_shared,top_$(m),$(call top_binary,top_$(m)),tb_lh_top,+mode=$(m))))
 
 # tracker and mitigation, full build only
 TOP_RH_MODES := rh_single rh_double rh_many rh_rotate rh_heavy_exit rh_back_to_back rh_thresholds \
@@ -76,11 +87,11 @@ RUN_LIMIT_top_rh_benign_bw := 1800
 RUN_LIMIT_top_rh_benign_bw_write := 1800
 RUN_LIMIT_top_rh_map_apply := 1800
 
-$(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+$(foreach m,$(TOP_RH_MODES),$(eval $(call vtest_shared,top_$(m),$(call top_binary,top_$(m)),tb_lh_top,+mode=$(m))))
 
 # the benign random-read port beside a write attack on one bank, at the short-window settings of
 # the attack runs, with a metered span as in rh_benign_bw_seq
-$(eval $(call vtest_shared,top_rh_benign_bw_write,top_smoke,tb_lh_top,+mode=rh_attack_bw_write \
+$(eval $(call vtest_shared,top_rh_benign_bw_write,$(call top_binary,top_rh_benign_bw_write),tb_lh_top,+mode=rh_attack_bw_write \
 	+attack_name=rh_benign_bw_write +span_metered +benign_depth=64))
 
 # the benign port beside an attack at T 256, L 4 and REFS 4, on the seed with the largest loss seen
@@ -89,7 +100,7 @@ ATTACK_SEED_rh_attack_bw := 6
 ATTACK_SEED_rh_attack_bw_seq := 1
 ATTACK_SEED_rh_attack_bw_write := 7
 $(foreach m,$(TOP_ATTACK_MODES),$(eval RUN_LIMIT_top_$(m) := 1800))
-$(foreach m,$(TOP_ATTACK_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m) +seed=$(ATTACK_SEED_$(m)))))
+$(foreach m,$(TOP_ATTACK_MODES),$(eval $(call vtest_shared,top_$(m),$(call top_binary,top_$(m)),tb_lh_top,+mode=$(m) +seed=$(ATTACK_SEED_$(m)))))
 
 # the random-line and 16-line burst attacks on a sub-bank drawn from the seed, with the benign
 # port's ARIDs drawn at random from 0 to 7, every attacker read on ARID 0 and a metered third span
@@ -98,21 +109,21 @@ ATTACK_SEED_rh_attack_bw_rid := 4
 ATTACK_SEED_rh_attack_bw_seq_rid := 2
 RUN_LIMIT_top_rh_attack_bw_rid := 1800
 RUN_LIMIT_top_rh_attack_bw_seq_rid := 1800
-$(eval $(call vtest_shared,top_rh_attack_bw_rid,top_smoke,tb_lh_top,+mode=rh_attack_bw +attack_name=rh_attack_bw_rid \
+$(eval $(call vtest_shared,top_rh_attack_bw_rid,$(call top_binary,top_rh_attack_bw_rid),tb_lh_top,+mode=rh_attack_bw +attack_name=rh_attack_bw_rid \
 	+seed=$(ATTACK_SEED_rh_attack_bw_rid) $(ATTACK_RID_ARGS)))
-$(eval $(call vtest_shared,top_rh_attack_bw_seq_rid,top_smoke,tb_lh_top,+mode=rh_attack_bw_seq \
+$(eval $(call vtest_shared,top_rh_attack_bw_seq_rid,$(call top_binary,top_rh_attack_bw_seq_rid),tb_lh_top,+mode=rh_attack_bw_seq \
 	+attack_name=rh_attack_bw_seq_rid +seed=$(ATTACK_SEED_rh_attack_bw_seq_rid) $(ATTACK_RID_ARGS)))
 
 # chipkill, both builds
 TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register ecc_mark_traffic ecc_mark_auto \
 	ecc_erasure_plus ecc_counters ecc_log ecc_scrub_repair ecc_scrub_race ecc_scrub_drop ecc_scrub_reset
 
-$(foreach m,$(TOP_ECC_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+$(foreach m,$(TOP_ECC_MODES),$(eval $(call vtest_shared,top_$(m),$(call top_binary,top_$(m)),tb_lh_top,+mode=$(m))))
 
 # power states, both builds
 TOP_PM_MODES := pm_pd_traffic pm_sr_traffic pm_refresh pm_tracker pm_attack pm_reset pm_counters pm_idle_regs
 
-$(foreach m,$(TOP_PM_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
+$(foreach m,$(TOP_PM_MODES),$(eval $(call vtest_shared,top_$(m),$(call top_binary,top_$(m)),tb_lh_top,+mode=$(m))))
 
 # reduced build: top_reduced runs the random mode, the other modes share its binary
 # reduced rand_bw prints its figure only: 8 banks at T_RC 16 cap random row misses at half of peak
@@ -122,7 +133,7 @@ $(foreach m,$(filter-out random,$(TOP_MODES)) $(TOP_ECC_MODES) $(TOP_PM_MODES),\
 	$(eval $(call vtest_shared,top_reduced_$(m),top_reduced,tb_lh_top,+mode=$(m))))
 
 # idle period after traffic, full build only
-$(eval $(call vtest_shared,top_pm_idle,top_smoke,tb_lh_top,+mode=pm_idle))
+$(eval $(call vtest_shared,top_pm_idle,$(call top_binary,top_pm_idle),tb_lh_top,+mode=pm_idle))
 
 # benign ACTs recorded at the PHY, full build only
 # The replay scales the recording to the window, so the triad, uniform random and Zipf spans
@@ -135,15 +146,15 @@ BENIGN_SPAN_zipf := 160000
 BENIGN_SPAN_seqbw := 640000
 $(foreach k,seq random zipf,$(eval RUN_LIMIT_top_rh_benign_acts_$(k) := 1800))
 RUN_LIMIT_top_rh_benign_acts_seqbw := 3600
-$(foreach k,seq random zipf seqbw,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),top_smoke,tb_lh_top,\
+$(foreach k,seq random zipf seqbw,$(eval $(call vtest_shared,top_rh_benign_acts_$(k),$(call top_binary,top_rh_benign_acts_$(k)),tb_lh_top,\
 	+mode=rh_benign_acts_$(k) +benign_span=$(BENIGN_SPAN_$(k)) +acts_file=$(BUILD)/top_rh_benign_acts_$(k)/acts.txt)))
 
-# The two top-level builds take longest, so make test starts them first, and once they are
-# built the modes that simulate longest, so that no long run is left alone at the end. The
-# order follows the CPU times of make test.
+# The top-level builds take longest, so make test starts them first, top_plain ahead because
+# the longest run waits for it, and once they are built the modes that simulate longest, so
+# that no long run is left alone at the end. The order follows the CPU times of make test.
 TOP_LONGEST := rh_benign_acts_seqbw rh_benign rh_map_apply rh_benign_acts_seq rh_benign_acts_random \
 	rh_benign_acts_zipf rh_meter rh_escape rh_benign_bw rh_benign_bw_seq rh_benign_bw_write pm_idle_regs pm_idle
-TOP_FIRST := top_smoke top_reduced $(addprefix top_,$(TOP_LONGEST) $(TOP_RH_MODES) $(TOP_ATTACK_MODES)) \
+TOP_FIRST := $(TOP_PLAIN) top_smoke top_reduced $(addprefix top_,$(TOP_LONGEST) $(TOP_RH_MODES) $(TOP_ATTACK_MODES)) \
 	top_rh_attack_bw_rid top_rh_attack_bw_seq_rid \
 	top_pm_attack top_reduced_pm_attack
 first_of_each = $(if $(1),$(firstword $(1)) $(call first_of_each,$(filter-out $(firstword $(1)),$(1))))

@@ -127,51 +127,90 @@ make ci
 It makes the targets `lint test elab coverage formal mutants` of the table
 below with their stages overlapped (`scripts/ci.sh`). Lint and elaboration
 start beside `make test`, one after the other below 4 cores. The mutant rows
-start at low priority once every unit test has its result, so they take the
-cores that `make test` leaves free, and coverage and the proofs follow the
-tests at normal priority because the proof limits count wall time. `make test`
-runs one job per core and starts the two top-level builds first, then the
-top-level runs in the order of their CPU times. The mutant rows run two at a
+run at low priority, so they take the cores that `make test` leaves free, and
+the proofs at normal priority because their limits count wall time. From 4
+cores the mutant stage starts with `make test`, builds the unmutated
+binaries that seed its cache, and waits for the results that serve as its
+baselines, and the proofs start once every unit test has its result. Below 4
+cores the mutant rows start at that point and the proofs follow `make test`.
+Coverage follows `make test`. `make test` runs one job per core and starts
+the three top-level builds first, then the top-level runs in the order of
+their CPU times. The mutant rows run two at a
 time below 8 cores and four from 8. Every testbench binary that two or more
 rows build is first built once from the unmutated RTL, so that each row takes
 the objects of unchanged RTL from the object cache. The cache key is the
-compiler, the flags, the source and the digest of the headers that it can
-include, so a row compiles only the objects whose generated code changed and
-runs no preprocessor over the others. The stage logs and times are
+compile command and the preprocessed source, so a row compiles only the
+objects whose generated code changed. The stage logs and times are
 placed in `build/ci`. Every build and run writes its wall and CPU seconds to
 `build/times`, and `make test` lists the longest of them.
 
 The stages overlap and each keeps its cores busy, so the wall time of
 `make ci` on a machine of few cores follows its total CPU time. The table
 gives the CPU seconds (user and system) of each stage on the 8-core machine
-under the load of other jobs. The test run figure is that of the last whole
-`make test` less what the subchannel testbench saved since. Its configuration
-and reset now reach the design through copies made at the falling edge, and
-the 35 subchannel runs took 302 CPU seconds instead of 622, each run once
-with the binary of `make build/subch_random/Vtb_lh_subch` and the plusargs of
-its `make test-subch_NAME` target. The mutant figure adds the rows of the
-other units in the last `make mutants` (about 850, before the present object
-cache key) to the twelve subchannel rows run alone with `scripts/mutants.sh
-run` (2,891, with 417 of it for the unmutated build that seeds the cache). A
-subchannel row takes 126 to 157 CPU seconds to build when the mutation leaves
-the generated headers unchanged and about 325 when it changes them, because
-every generated source includes every generated header. The whole `make ci`
-has not been rerun with the present flags.
+under the load of other jobs. A top-level run is bound by memory traffic, so
+load raises its CPU time, by about a factor of two between a lone run and one
+beside a loaded `make test`. The mutant figure adds the rows of the other
+units in a `make mutants` (about 850) to the twelve subchannel rows run alone
+with `scripts/mutants.sh run` (2,891, with 417 of it for the unmutated build
+that seeds the cache). A subchannel row takes 126 to 157 CPU seconds to
+build when the mutation leaves the generated headers unchanged and about 325
+when it changes them, because every generated source includes every
+generated header.
 
 | stage | CPU s | measured by |
 |---|---|---|
 | lint | 200 | `make lint` |
 | elaboration | 118 | `make elab` |
-| test builds | 2,711 | the builds of `make test`, with `lh_mit_random` (79) and `subch_random` (577) from `make build/lh_mit_random/Vtb_lh_mit` and `make build/subch_random/Vtb_lh_subch` |
-| test runs | 5,614 | the runs of `make test`, with `top_rh_benign_acts_seq`, `_random` and `_zipf` (262, 266 and 266) from `make test-top_rh_benign_acts_seq` and so on, and the subchannel runs as above |
+| test builds | about 3,450 | the builds of `make test` (2,711), and `top_plain` at about 740, which is 1,016 in `make JOBS=1 build/top_plain/Vtb_lh_top` scaled by the 929 of `top_smoke` in that `make test` against its 1,310 in `make JOBS=2 build/top_smoke/Vtb_lh_top` at the same load |
+| test runs | about 3,750 | the runs of `make test` (5,614), less half the saving of the next table, whose runs took about twice the CPU time of that `make test` (`top_rh_benign_acts_seq` 519 against 262) |
 | proofs | 368 | the process times that SymbiYosys reports for the tasks of `make formal`, and the model check |
 | mutant rows | about 3,740 | `make mutants`, `scripts/mutants.sh run` |
-| total | about 12,750 | |
+| total | about 11,600 | |
 
-Two cores therefore need about 106 minutes with nothing else running. The
-longest chain is much shorter, the top-level build (929 CPU seconds on two
-jobs, `make build/top_smoke/Vtb_lh_top`) followed by the 640,000-cycle run of
-`top_rh_benign_acts_seqbw` (about 930).
+Coverage counters make a top-level simulation about twice as slow. A
+60,000-cycle span of `top_rh_benign_acts_seqbw` took 213 CPU seconds in
+`top_smoke` and 90 in the same build without coverage, run side by side,
+with the same log and the same recorded ACTs. The sixteen longest top-level
+runs (`TOP_PLAIN` in `dv/mk/top.mk`) therefore run `top_plain`, a build of
+the same testbench without coverage, and `make coverage` expects no data of
+them. They reach no line, branch or cover point that the other tests miss.
+The data of 146 other tests, merged by `scripts/coverage.py`, already give
+3,117 of 3,129 lines, 1,312 of 1,326 branches and 94 of 94 cover points,
+the figures of the last whole run with every test instrumented. The table
+gives the CPU seconds of each run with coverage, in a `make test` of the
+same commit beside these runs where it had finished them and otherwise in
+an earlier `make test` or `.ci/run`, and in `top_plain` from `make
+test-NAME` at a load of about 17. Every run passes in `top_plain`, as it did
+with coverage in the last `.ci/run`.
+
+| test | with coverage | `top_plain` | with coverage in |
+|---|---|---|---|
+| `top_rh_benign_acts_seqbw` | 2,122 | 1,091 | the last `.ci/run` |
+| `top_rh_benign` | 844 | 585 | an earlier `make test` |
+| `top_rh_map_apply` | 710 | 367 | `make test` beside |
+| `top_rh_benign_acts_random` | 533 | 334 | `make test` beside |
+| `top_rh_benign_acts_seq` | 519 | 275 | `make test` beside |
+| `top_rh_benign_acts_zipf` | 541 | 262 | `make test` beside |
+| `top_rh_meter` | 364 | 152 | `make test` beside |
+| `top_rh_attack_bw_seq_rid` | 303 | 126 | an earlier `make test` |
+| `top_rh_attack_bw_rid` | 301 | 135 | an earlier `make test` |
+| `top_rh_benign_bw` | 282 | 162 | `make test` beside |
+| `top_rh_escape` | 319 | 134 | `make test` beside |
+| `top_rh_benign_bw_seq` | 246 | 153 | `make test` beside |
+| `top_rh_benign_bw_write` | 211 | 129 | an earlier `make test` |
+| `top_rh_attack_bw_write` | 208 | 94 | an earlier `make test` |
+| `top_rh_attack_bw` | 204 | 96 | an earlier `make test` |
+| `top_rh_attack_bw_seq` | 200 | 91 | an earlier `make test` |
+| total | 7,907 | 4,186 | |
+
+With the total of the stage table, two cores need about 97 minutes with
+nothing else running. From 4
+cores the mutant rows start beside `make test` and the proofs once every unit
+test has its result, so on 8 cores the longest chain sets the wall time. It
+is the `top_plain` build (about 1,000 s in a loaded `make test`) followed by
+`top_rh_benign_acts_seqbw` (2,122 CPU seconds with coverage in the last
+`.ci/run`, 1,091 without), about 35 minutes. Neither figure comes from a
+whole `make ci`, which has not been run with these changes.
 
 Tests that run the same testbench binary with different plusargs share one
 build (`vtest_shared` in the Makefile), and each run still writes its log,
@@ -205,9 +244,9 @@ run is also stopped at three times the limit in wall time.
 `top_rh_benign_bw` and `top_rh_benign_bw_write` took 866 and 859 seconds on
 a loaded machine.
 
-Every test build records line, branch and cover-point coverage, and each
-simulation writes its own data file, so `make coverage` builds and runs
-nothing. It prints lines and branches of the shipped RTL per module and in
+Every test build but `top_plain` records line, branch and cover-point
+coverage, and each other simulation writes its own data file, so `make
+coverage` builds and runs nothing. It prints lines and branches of the shipped RTL per module and in
 total, and the test plan's cover points as hit or missed, and fails on a
 missing data file, an unparsed line or a miss that `dv/known_issues.txt` does
 not list. Exclusions, each with its reason, go in `dv/coverage/exclusions.txt`
@@ -708,11 +747,11 @@ Other weaknesses:
 - `top_same_id_line` provokes the reordering it checks for in only a few runs,
   and `top_merge_chain` cannot see from the ports that the older write was
   still queued.
-- `make ci` takes about 13,200 CPU seconds (the table under Build and test),
+- `make ci` takes about 11,600 CPU seconds (the table under Build and test),
   above the 9,000 at which two cores would finish in about 75 minutes. The
-  largest parts left are the top-level runs (5,933), the mutant rows (about
-  3,850) and the top-level builds (about 1,600). A subchannel row builds the
-  whole testbench, with about 120 CPU seconds of verilation. A row that takes
+  largest parts left are the mutant rows (about 3,740), the top-level runs
+  and the three top-level builds (about 2,400 together). A subchannel row
+  builds the whole testbench, with about 120 CPU seconds of verilation. A row that takes
   the other objects from the cache builds in 160 to 190 CPU seconds, but a
   mutation that changes a generated header, which every object includes,
   misses for every file and takes about 370 (m015 adds cell-input
@@ -736,7 +775,8 @@ Other weaknesses:
   testbench or build flags alone does not reach 9,000 CPU seconds; the
   matrices would need a form that Verilator does not unroll into
   per-iteration points, or coverage counted otherwise. Neither is in this
-  release. A top-level build (`top_smoke`) takes about 1,000 CPU seconds,
+  release, and only the sixteen longest top-level runs go without coverage.
+  A top-level build (`top_smoke`) takes about 1,000 CPU seconds,
   187 of them in Verilator.
 - `.ci/run` has not been run on two cores with the present flags. The only
   such run, on a clean clone pinned to two cores of the 8-core machine while
