@@ -12,6 +12,8 @@
   longint latency_sum[2];
   longint latency_count[2];
   longint latency_worst[2];
+  localparam int LATENCY_BINS = 6;
+  longint latency_bins[2][LATENCY_BINS];
 
   // column direction changes and mitigation ACTs of the attacked subchannel
   longint bus_turns;
@@ -31,6 +33,13 @@
     return row_key(sub, addr >> 30, (addr >> 27) & 7, (addr >> 25) & 3, 0) == bank;
   endfunction
 
+  // latency bins of 0 to 63, 64 to 127, 128 to 255, 256 to 511, 512 to 1023 and 1024 cycles or more
+  function automatic int latency_bin(longint latency);
+    for (int b = 0; b < LATENCY_BINS - 1; b++)
+      if (latency < (longint'(64) << b)) return b;
+    return LATENCY_BINS - 1;
+  endfunction
+
   function automatic int line_row(longint line);
     int sub;
     int addr;
@@ -40,7 +49,7 @@
   endfunction
 
   always @(posedge clk)
-    if (rst_n && attack_timing) begin
+    if (rst_n && attack_bank >= 0) begin
       if (axi0.arvalid && axi0.arready) begin
         bit hit;
         hit = 1'b0;
@@ -55,9 +64,12 @@
         int kind;
         latency = cycle - read_issue[int'(axi0.rid)].pop_front();
         kind = int'(read_attacked[int'(axi0.rid)].pop_front());
-        latency_sum[kind] += latency;
-        latency_count[kind]++;
-        if (latency > latency_worst[kind]) latency_worst[kind] = latency;
+        if (attack_timing) begin
+          latency_sum[kind] += latency;
+          latency_count[kind]++;
+          if (latency > latency_worst[kind]) latency_worst[kind] = latency;
+          latency_bins[kind][latency_bin(latency)]++;
+        end
       end
     end
 
@@ -246,6 +258,7 @@
     latency_sum = '{default: 0};
     latency_count = '{default: 0};
     latency_worst = '{default: 0};
+    latency_bins = '{default: '{default: 0}};
     bus_turns = 0;
     column_reads = 0;
     column_writes = 0;
@@ -276,6 +289,10 @@
       $display("ATTACK %s %s: %0d port 0 reads to the %s, mean latency %0.1f cycles, worst %0d", name, title,
                latency_count[k], kinds[k], latency_count[k] ? real'(latency_sum[k]) / real'(latency_count[k]) : 0.0,
                latency_worst[k]);
+    for (int k = 0; k < 2; k++)
+      $display("ATTACK %s %s: port 0 reads to the %s by latency: %0d under 64, %0d under 128, %0d under 256, %0d under 512, %0d under 1024, %0d from 1024",
+               name, title, kinds[k], latency_bins[k][0], latency_bins[k][1], latency_bins[k][2], latency_bins[k][3],
+               latency_bins[k][4], latency_bins[k][5]);
     $display("ATTACK %s %s: subchannel %0d has %0d RD, %0d WR, %0d bus turns, row slot busy %0.1f%%", name, title,
              attack_sub, column_reads, column_writes, bus_turns, 100.0 * real'(row_slot_busy) / real'(window));
     $display("ATTACK %s %s: subchannel %0d row slot ACTs %0d, of them %0d mitigation (%0.1f%%)", name, title,
@@ -335,15 +352,25 @@
       end
     endtask
 
-    // attacker reads or writes that all carry one ID
-    task automatic attack_one_id(int port, int depth, int id);
+    // attacker reads or writes that all carry one ID, at the column of the row's line or at a
+    // new random column each time
+    task automatic attack_one_id(int port, int depth, int id, bit column_random);
       int n;
+      longint line;
       n = 0;
       foreach (attack_lines[port][i]) note_line(attack_lines[port][i], port);
       while (attack_on[port]) begin
         while ((attack_writes[port] ? agents[port].write_queue.size() : agents[port].read_queue.size()) < depth) begin
-          agents[port].queue_burst(line_burst(attack_writes[port], id, attack_lines[port][n % attack_lines[port].size()],
-                                              0));
+          line = attack_lines[port][n % attack_lines[port].size()];
+          if (column_random) begin
+            int sub;
+            int addr;
+            int decerr;
+            lh_map_dpi_decode(line, sub, addr, decerr);
+            line = lh_map_dpi_encode(sub, (addr & ~'h7f) | int'($urandom % 128));
+            note_line(line, port);
+          end
+          agents[port].queue_burst(line_burst(attack_writes[port], id, line, 0));
           n++;
         end
         @(negedge clk);
@@ -391,6 +418,8 @@
       bit benign_id_random;
       bit random_start;
       int attack_id;
+      bit column_random;
+      bit continuous;
       void'($value$plusargs("attack_name=%s", name));
       void'($value$plusargs("benign_depth=%d", benign_depth));
       if ($test$plusargs("span_metered")) metered_span = 1'b1;
@@ -408,6 +437,8 @@
       random_start = $test$plusargs("burst_random_start");
       if (!$value$plusargs("attack_id=%d", attack_id)) attack_id = -1;
       metered = $test$plusargs("metered");
+      column_random = $test$plusargs("attack_column_random");
+      continuous = $test$plusargs("benign_continuous");
       spans = metered_span ? 3 : 2;
       attacked_to_heavy = 0;
       void'($urandom(seed));
@@ -427,11 +458,11 @@
       attack_bank_index = attack_rank * 32 + attack_group * 4 + attack_bank_in_group;
 
       rh_configure(1, threshold, spill, 16384, refs);
+      if (metered) rh_metering(BENIGN_METER_IVL, BENIGN_METER_BUDGET, BENIGN_THROTTLE_INTERVAL);
       rh_watch = 1'b1;
       watch_bank = row_key(attack_sub, attack_rank, attack_group, attack_bank_in_group, 0);
       attack_bank = watch_bank;
       wait_boundaries(3, 200000);
-      if (metered) rh_metering(BENIGN_METER_IVL, BENIGN_METER_BUDGET, BENIGN_THROTTLE_INTERVAL);
       attack_writes[1] = writes;
       agents[0].max_reads = benign_depth;
       agents[1].max_reads = outstanding;
@@ -444,6 +475,8 @@
       $display("ATTACK %s: benign ARID %s over 0 to %0d, attacker ARID %s", test_name(name),
                benign_id_random ? string'("random") : string'("in turn"), benign_ids - 1,
                attack_id < 0 ? string'("1 and 5 in turn") : $sformatf("%0d", attack_id));
+      if (column_random) $display("ATTACK %s: attacker column drawn at random for every read", test_name(name));
+      if (continuous) $display("ATTACK %s: benign port runs on from one span into the next", test_name(name));
       if (sequential && random_start) $display("ATTACK %s: bursts from random 16 MiB boundaries", test_name(name));
       else if (sequential) $display("ATTACK %s: bursts from 0x%0h", test_name(name), region);
 
@@ -451,21 +484,21 @@
         longint start;
         if (span == 2) rh_metering(BENIGN_METER_IVL, BENIGN_METER_BUDGET, BENIGN_THROTTLE_INTERVAL);
         attack_modes_read(counts[span]);
-        background_on = 1'b1;
-        fork
-          attack_reads(0, sequential, region, benign_ids, benign_id_random, random_start);
-        join_none
+        if (!continuous || span == 0) begin
+          background_on = 1'b1;
+          fork
+            attack_reads(0, sequential, region, benign_ids, benign_id_random, random_start);
+          join_none
+        end
         if (span > 0) begin
           attack_on[1] = 1'b1;
           fork
             if (attack_id < 0) hammer(1, depth);
-            else attack_one_id(1, depth, attack_id);
+            else attack_one_id(1, depth, attack_id, column_random);
           join_none
         end
         repeat (warmup) @(negedge clk);
         attack_counts_clear();
-        read_issue.delete();
-        read_attacked.delete();
         attack_timing = 1'b1;
         start = agents[0].read_bytes;
         wait_start();
@@ -476,7 +509,7 @@
         attack_counts_report(test_name(name), titles[span], window);
         attack_windows_report(test_name(name), titles[span]);
         if (span > 0) stop_attack(1, 20000);
-        stop_background(50000);
+        if (!continuous || span == spans - 1) stop_background(50000);
         attack_modes_read(after);
         $display("ATTACK %s tracker over the %s span: %0d count and %0d sampled mitigations, %0d mitigation ACTs, %0d to HEAVY",
                  test_name(name), titles[span], after[0] - counts[span][0], after[1] - counts[span][1],
