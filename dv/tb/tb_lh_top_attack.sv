@@ -118,6 +118,29 @@
   longint attacked_bank_acts[3];
   longint attacked_bank_columns[2];
 
+  // read queue cycles of port 0's entries of the attacked bank, by what the entry waits for
+  localparam int QUEUE_STAGES = 10;
+  localparam string QUEUE_STAGE_NAMES[QUEUE_STAGES] = '{
+      "bank open on another row", "bank held for mitigation", "bank timing", "rank ACT window", "refresh block",
+      "ACT pick lost", "line dependency", "rank hold", "column timing", "column pick lost"};
+  longint attacked_stage[QUEUE_STAGES];
+
+  function automatic int queue_stage(int i);
+    if (!`ATTACK_SUB(u_subch.u_sched.u_rq.hit_reg[i])) begin
+      if (`ATTACK_SUB(u_subch.bank_open[attack_bank_index])) return 0;
+      if (`ATTACK_SUB(u_subch.bank_hold[attack_bank_index]) || `ATTACK_SUB(u_subch.bank_busy[attack_bank_index]))
+        return 1;
+      if (!`ATTACK_SUB(u_subch.u_bank.act_ready[attack_bank_index])) return 2;
+      if (!`ATTACK_SUB(u_subch.act_ok[attack_bank_index])) return 3;
+      if (!`ATTACK_SUB(u_subch.u_sched.act_allowed[attack_bank_index])) return 4;
+      return 5;
+    end
+    if (`ATTACK_SUB(u_subch.u_sched.u_rq.wdep_reg[i]) || `ATTACK_SUB(u_subch.u_sched.u_rq.rdep_reg[i])) return 6;
+    if (`ATTACK_SUB(u_subch.u_sched.rank_hold[attack_rank])) return 7;
+    if (!`ATTACK_SUB(u_subch.u_sched.rd_allowed[attack_bank_index])) return 8;
+    return 9;
+  endfunction
+
   // closes of rows that port 0 opened in the attacked bank: auto-precharge, mitigation, other PRE
   int row_opener = -1;
   longint port0_closes[3];
@@ -147,8 +170,10 @@
           all++;
           if (`ATTACK_SUB(u_subch.u_sched.u_rq.port_reg[i]) == 2'd1) port1++;
           if (`ATTACK_SUB(u_subch.u_sched.u_rq.port_reg[i]) == 2'd0 && !`ATTACK_SUB(u_subch.u_sched.u_rq.scrub_reg[i])) begin
-            if (int'(`ATTACK_SUB(u_subch.u_sched.u_rq.addr_reg[i][`LH_A_BANK+:6])) == attack_bank_index) attacked++;
-            else other++;
+            if (int'(`ATTACK_SUB(u_subch.u_sched.u_rq.addr_reg[i][`LH_A_BANK+:6])) == attack_bank_index) begin
+              attacked++;
+              attacked_stage[queue_stage(i)]++;
+            end else other++;
           end
         end
       queue_attacked += attacked;
@@ -281,6 +306,7 @@
     attacked_bank_columns = '{default: 0};
     port0_closes = '{default: 0};
     port0_row_columns = 0;
+    attacked_stage = '{default: 0};
   endfunction
 
   function automatic void attack_counts_report(string name, string title, longint window);
@@ -308,6 +334,14 @@
     $display("ATTACK %s %s: port 0 in subchannel %0d: %0d attacked-bank inserts, mean queue time %0.1f; %0d other inserts, mean queue time %0.1f",
              name, title, attack_sub, inserts_attacked, inserts_attacked ? real'(queue_attacked) / real'(inserts_attacked) : 0.0,
              inserts_other, inserts_other ? real'(queue_other) / real'(inserts_other) : 0.0);
+    if (inserts_attacked > 0) begin
+      string line;
+      line = "";
+      for (int k = 0; k < QUEUE_STAGES; k++)
+        line = {line, $sformatf("%s%s %0.1f", k > 0 ? ", " : "", QUEUE_STAGE_NAMES[k],
+                                real'(attacked_stage[k]) / real'(inserts_attacked))};
+      $display("ATTACK %s %s: port 0 attacked-bank read queue cycles per insert: %s", name, title, line);
+    end
     $display("ATTACK %s %s: attacked bank while port 0 waits: open for writes %0d, for reads %0d, unclaimed %0d, closed on timing %0d, held %0d, owed %0d, free %0d",
              name, title, bank_state[0], bank_state[1], bank_state[2], bank_state[3], bank_state[4], bank_state[5],
              bank_state[6]);
@@ -411,6 +445,8 @@
       int counts[3][6];
       int after[6];
       int attacked_to_heavy;
+      int alone_mitigation_acts;
+      bit alone_clean;
       bit metered;
       real percent;
       longint region;
@@ -439,6 +475,7 @@
       metered = $test$plusargs("metered");
       column_random = $test$plusargs("attack_column_random");
       continuous = $test$plusargs("benign_continuous");
+      alone_clean = $test$plusargs("alone_clean");
       spans = metered_span ? 3 : 2;
       attacked_to_heavy = 0;
       void'($urandom(seed));
@@ -515,6 +552,7 @@
                  test_name(name), titles[span], after[0] - counts[span][0], after[1] - counts[span][1],
                  after[2] - counts[span][2], after[3] - counts[span][3]);
         if (span > 0) attacked_to_heavy += after[3] - counts[span][3];
+        else alone_mitigation_acts = after[2] - counts[span][2];
       end
       attack_writes[1] = 1'b0;
       if (metered || metered_span) rh_metering('h10000, 0, 16);
@@ -532,6 +570,12 @@
           $display("ERROR benign port keeps %0.1f%% of its bandwidth beside the %s attack, target %0.1f%%", percent,
                    titles[span], target);
         end
+      end
+      // mitigations of port 0's own rows lower the unattacked figure, so the ratio is no measure
+      if (alone_clean && alone_mitigation_acts > 0) begin
+        errors++;
+        $display("ERROR the benign port alone raised %0d mitigation ACTs, so its unattacked figure is no baseline",
+                 alone_mitigation_acts);
       end
       if (attacked_to_heavy == 0) begin
         errors++;
