@@ -103,6 +103,24 @@ $(eval $(call vtest_shared,top_rh_attack_bw_rid,top_smoke,tb_lh_top,+mode=rh_att
 $(eval $(call vtest_shared,top_rh_attack_bw_seq_rid,top_smoke,tb_lh_top,+mode=rh_attack_bw_seq \
 	+attack_name=rh_attack_bw_seq_rid +seed=$(ATTACK_SEED_rh_attack_bw_seq_rid) $(ATTACK_RID_ARGS)))
 
+# The same attack with a new random column for every attacker read, port 0 running on from the
+# unattacked span into the attacked one, and each benign burst from its own random 16 MiB
+# boundary. The metered runs apply metering with the tracker group, before the idle windows.
+# Each target runs on the seed with the lowest figure seen.
+ATTACK_REPRO_ARGS := +benign_ids=8 +benign_id_random +attack_random_bank +attack_id=0 +attack_column_random \
+	+benign_continuous +alone_clean
+ATTACK_REPRO_MODE_rand := rh_attack_bw
+ATTACK_REPRO_MODE_burst := rh_attack_bw_seq +burst_random_start
+ATTACK_REPRO_METER_plain :=
+ATTACK_REPRO_METER_metered := +metered
+ATTACK_SEED_rh_attack_bw_rand_plain := 6
+ATTACK_SEED_rh_attack_bw_rand_metered := 6
+ATTACK_SEED_rh_attack_bw_burst_plain := 2
+ATTACK_SEED_rh_attack_bw_burst_metered := 8
+$(foreach c,rand burst,$(foreach m,plain metered,$(eval $(call vtest_shared,top_rh_attack_bw_$(c)_$(m),top_smoke,tb_lh_top,\
+	+mode=$(ATTACK_REPRO_MODE_$(c)) +attack_name=rh_attack_bw_$(c)_$(m) +seed=$(ATTACK_SEED_rh_attack_bw_$(c)_$(m)) \
+	$(ATTACK_REPRO_METER_$(m)) $(ATTACK_REPRO_ARGS)))))
+
 # chipkill, both builds
 TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register ecc_mark_traffic ecc_mark_auto \
 	ecc_erasure_plus ecc_counters ecc_log ecc_scrub_repair ecc_scrub_race ecc_scrub_drop ecc_scrub_reset
