@@ -331,6 +331,8 @@ figures count the bytes that leave the R and W channels over 16 T_REFI
 | the random-read port beside the write attack at T 256, L 4, PROB 16,384, REFS 4, 24 writes outstanding at the attacker, seeds 1 to 8 | 80% | 89.5% to 93.4%, lowest on seed 7; at L 8 (no mitigation) 95.1% to 96.8%; at L 4 under METER_IVL 4,096 and METER_BUDGET 16 91.0% to 94.0% | `make test-top_rh_attack_bw_write` (seed 7), other seeds with `ATTACK_SEED_rh_attack_bw_write=N` |
 | the random-read port (24 reads outstanding, ARID drawn at random from 0 to 7) beside an attacker reading 28 rows of a sub-bank drawn from the seed, all on ARID 0 with 24 outstanding, at T 256, L 4, PROB 16,384, REFS 4, radius 1, seeds 1 to 6 | 80% | 95.8% to 98.5% with metering off, 95.4% to 97.0% under METER_IVL 4,096 and METER_BUDGET 16, lowest on seed 4 | `make test-top_rh_attack_bw_rid` (seed 4), other seeds with `ATTACK_SEED_rh_attack_bw_rid=N` |
 | the same with 16-line bursts walking a 16 MiB region from a random boundary on the benign port, seeds 1 to 6 | 80% | 85.3% to 97.2% with metering off, 86.4% to 98.9% metered, lowest on seed 2 | `make test-top_rh_attack_bw_seq_rid` (seed 2), other seeds with `ATTACK_SEED_rh_attack_bw_seq_rid=N` |
+| the random-read port (24 reads outstanding, ARID drawn at random from 0 to 7) beside an attacker reading the 28 rows of a sub-bank drawn from the seed in turn, a new random column each read, all on ARID 0 with 24 outstanding, at T 256, L 4, PROB 16,384, REFS 4, radius 1, port 0 running on from the unattacked span into the attacked one, seeds 1 to 8 | 80% | 94.9% to 97.8% with metering off and the same figures under METER_IVL 4,096 and METER_BUDGET 16, lowest on seed 6 | `make test-top_rh_attack_bw_rand_plain` and `make test-top_rh_attack_bw_rand_metered` (seed 6), other seeds with `ATTACK_SEED_rh_attack_bw_rand_plain=N` |
+| the same with every 16-line burst of the benign port from its own random 16 MiB boundary, seeds 1 to 8 | 80% | no valid figure: port 0 alone raises 708 to 1,172 mitigation ACTs of its own rows (146 to 230 metered), so its ratio (94.0% to 129.5% with metering off, 85.0% to 144.5% metered) measures no attack; known issue | `make test-top_rh_attack_bw_burst_plain` (seed 2) and `make test-top_rh_attack_bw_burst_metered` (seed 8) |
 | benign ACT streams over two real 32 ms windows at the reset T 4,096, L 2,048 and `COL_LOW` 3, tracker C model behind a model of the subchannel's queues, page policy, bank timing and refresh | no trigger, no HEAVY | triad at 61.5% of peak, uniform random at 71.1% and Zipf hot pages at 71.0%: none, highest S 917, 1,190 and 1,236; uniform random at one ACT per cycle: none, highest S 1,622; Zipf over 512 hot lines at 71.0%: 128,436 ACTs of one row per window, 1,778 triggers; sequential 16 MiB regions per port at 97.9%: 0.541 ACTs per line, 1,600 ACTs of one row and 85,957 of one sub-bank per window, 254,986 triggers, the sub-banks of the regions HEAVY (not met) | `make test-lh_rh_benign` |
 | benign generators at the top level (the triad thinned to one column per row, uniform random, Zipf hot pages), a 79,872-cycle window each with T 32 and L 16 scaled to it | 0 tracker-induced commands | 0 for each (no ACT of another row, no mitigation, no entry into HEAVY); most ACTs in a window 3, 4 and 5 of a row and 316, 299 and 293 of a sub-bank; 401,856 cycles in 518 s | `make test-top_rh_benign` |
 | the block's own ACTs under benign generators (triad, uniform random, Zipf hot pages) for 160,000 cycles at the reset T_REFI, replayed in the tracker C model over two 32 ms windows at the reset T 4,096 and L 2,048 | no trigger, no HEAVY | none for each; most ACTs of one row in a window 112, 13 and 512, of one sub-bank 20,445, 30,578 and 33,164; highest S 763, 1,223 and 1,326 | `make test-top_rh_benign_acts_seq`, `make test-top_rh_benign_acts_random`, `make test-top_rh_benign_acts_zipf` |
@@ -685,14 +687,30 @@ Other weaknesses:
   those rows closed before their read, and `top_rh_attack_bw_rid` fell from
   95.8% to 91.6% on seed 3. The attack figures of the results table, which
   were measured on the RTL just before the refresh interval rule, hold the
-  target on every seed run. Figures of 78.9% for random lines and 78.2% for
-  bursts reported for an input of the same description were not reproduced
-  by this testbench over seeds 1 to 6, and the difference has not been
-  found. A reading of that input in which every 16-line burst starts at its
-  own random 16 MiB boundary makes the benign port trigger mitigations of its
-  own rows while it runs alone (708 to 1,172 mitigation ACTs), so its ratio
-  lies above 100% and measures nothing, and the burst target walks one
-  region instead.
+  target on every seed run. A report gave 78.9% for random lines and 78.2%
+  for bursts for an input of the same description. Run as written (the
+  `top_rh_attack_bw_rand_*` and `top_rh_attack_bw_burst_*` targets), the
+  random-line input keeps 94.9% to 97.8% over seeds 1 to 8, lowest on seed
+  6. Metering gives the same figures, because the attacker's one bank holds
+  it to about one read per 30 cycles, below the throttle's one line per 16
+  cycles. The attack matches the report (about 1,070 ACTs of the bank, 4
+  entries into HEAVY and 330 mitigation ACTs per measured window against
+  1,090, 5 and 330), and port 0's reads take 36 cycles alone as reported.
+  Beside the attack its reads of the attacked bank take 61 to 83 cycles on
+  average from AR to their last R against the reported 150 to 221. On seed 6
+  they take 83 cycles (407 at most), 58 of them in the read queue against 9
+  for other banks, mostly behind the attacker's open rows (21 cycles), bank
+  timing (18) and mitigation (8). The input therefore does not explain the
+  reported figures, and the difference has not been found. In the burst
+  input every burst falls in bank 0 of rank 0, so port 0 alone raises 708 to
+  1,172 mitigation ACTs of its own rows, its ratio lies between 94.0% and
+  129.5% (85.0% and 144.5% metered) and measures no attack, and the burst
+  targets fail on `+alone_clean`. The draw gave subchannel 1 on seeds 1 to 5
+  and 8 and subchannel 0 on seeds 6 and 7. Under metering, seed 3 of the
+  random-line input ends with `RH_THROTTLES` at 6 where the testbench's
+  tracker model gives 5, outside its allowance for a throttle within a cycle
+  of an interval edge, and whether the RTL or the model is wrong has not
+  been found.
 - The per-bank limit of four reads per port applies to reads only, and the
   Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
