@@ -333,6 +333,9 @@ run_one() {
     fi
   fi
   echo "$result" > "$dir/result"
+
+  # the row keeps its logs and rtl copy, its build of up to 1 GB goes
+  rm -rf "$dir/build"
   printf '%s %s %s %s:%s %s\n' "$id" "$result" "$kind" "$file" "$line" "$test"
 }
 
