@@ -132,6 +132,10 @@ $(foreach c,rand burst,$(foreach m,plain metered,$(eval $(call vtest_shared,top_
 	+mode=$(ATTACK_REPRO_MODE_$(c)) +attack_name=rh_attack_bw_$(c)_$(m) +seed=$(ATTACK_SEED_rh_attack_bw_$(c)_$(m)) \
 	$(ATTACK_REPRO_METER_$(m)) $(ATTACK_REPRO_ARGS)))))
 
+# seed 3 of the metered random-line input, where RH_THROTTLES ends one above the tracker model
+$(eval $(call vtest_shared,top_rh_attack_bw_throttles,top_smoke,tb_lh_top,+mode=rh_attack_bw \
+	+attack_name=rh_attack_bw_throttles +seed=3 +metered $(ATTACK_REPRO_ARGS)))
+
 # chipkill, both builds
 TOP_ECC_MODES := ecc_fail_stuck ecc_fail_random ecc_fail_bits ecc_mark_register ecc_mark_traffic ecc_mark_auto \
 	ecc_erasure_plus ecc_counters ecc_log ecc_scrub_repair ecc_scrub_race ecc_scrub_drop ecc_scrub_reset
