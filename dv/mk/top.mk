@@ -47,6 +47,10 @@ TOP_APPLY_MODES += ref_set_short ref_set_reset ref_set_leave
 $(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_refbound.sv
 TOP_APPLY_MODES += ref_bound_ab ref_bound_sb
 
+# same-bank sets at their bound with the shortest interval beside mitigation of every sampled ACT
+$(BUILD)/top_smoke/Vtb_lh_top $(BUILD)/top_reduced/Vtb_lh_top: dv/tb/tb_lh_top_sbmit.sv
+TOP_APPLY_MODES += sbmit
+
 $(foreach m,$(TOP_APPLY_MODES),$(eval $(call vtest_shared,top_$(m),top_smoke,tb_lh_top,+mode=$(m))))
 
 # the balance carried across applies under traffic, reduced build only

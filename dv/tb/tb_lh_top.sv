@@ -930,6 +930,7 @@ module tb_lh_top;
 `include "tb_lh_top_apply.sv"
 `include "tb_lh_top_refset.sv"
 `include "tb_lh_top_refbound.sv"
+`include "tb_lh_top_sbmit.sv"
 
   // random traffic, also the lead-in of the reset and idle modes
   task automatic run_random(int bursts);
@@ -1020,6 +1021,7 @@ module tb_lh_top;
     apply_modes apply;
     refset_modes refset;
     refbound_modes refbound;
+    sbmit_modes sbmit;
 `ifndef LH_GATE
     rh_modes rh;
     rh_fault_modes rh_fault;
@@ -1059,6 +1061,7 @@ module tb_lh_top;
     apply = new();
     refset = new();
     refbound = new();
+    sbmit = new();
 `ifndef LH_GATE
     rh = new();
     rh_fault = new();
@@ -1158,6 +1161,7 @@ module tb_lh_top;
       "ref_set_leave": refset.run_ref_set_leave();
       "ref_bound_ab": refbound.run_ref_bound_ab();
       "ref_bound_sb": refbound.run_ref_bound_sb();
+      "sbmit": sbmit.run_sbmit();
 `ifndef LH_GATE
       "pm_idle": idle.run_pm_idle();
 `endif
