@@ -234,10 +234,6 @@ module lh_sched_chk #(
   else $error("lh_sched_chk: row command %0d to bank %0d (mitigation %0b) ahead of the close of banks %h for an urgent REFSB",
               row_op, row_bank, cmd0_mit, sb_close_ready_q);
 
-  cp_sb_close_beside_mit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  (sb_close_ready != 0) && ((bank_busy & pre_ok & ~sb_close_ready) != 0));
-
   // row claim model
   // The queue views of aged free entries are rebuilt here from the entry arrays, one cycle
   // late like the row picker's, and the claim follows the rule from the issue registers.

@@ -31,6 +31,11 @@ module lh_subch_cover #(
     input logic [   `LH_RANKS-1:0] ref_issue,
     input logic [   `LH_RANKS-1:0] ref_due,
     input logic [   `LH_RANKS-1:0] ref_urgent,
+    input logic [   `LH_RANKS-1:0] ref_sb,
+    input logic [ `LH_RANKS*2-1:0] ref_sb_bank,
+    input logic [       BANKS-1:0] closing_row,
+    input logic [       BANKS-1:0] row_pre_ok,
+    input logic [       BANKS-1:0] mit_busy,
     input logic                    write_mode,
     input logic                    write_next,
     input logic                    write_stalled,
@@ -116,6 +121,22 @@ module lh_subch_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) cfg_ref_fgr && ref_pulled);
   cp_refresh_at_bound_fgr :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_ref_fgr && ref_bound);
+
+  // a close for a same-bank refresh at its bound and the PRE of a bank with mitigation work, both
+  // allowed in one cycle
+  logic [BANKS-1:0] sb_close_ready;
+
+  always_comb
+    for (int b = 0; b < BANKS; b++) begin
+      int r;
+      r = b / `LH_BANKS;
+      sb_close_ready[b] = ref_urgent[r] && ref_sb[r] && (b % 4) == int'(ref_sb_bank[r*2+:2]) && closing_row[b] &&
+          row_pre_ok[b];
+    end
+
+  cp_sb_close_beside_mit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (sb_close_ready != 0) && ((mit_busy & row_pre_ok & ~sb_close_ready) != 0));
 
   // a bank whose CAS timing is met but whose closing bit holds it
   cp_cas_blocked_closing :
@@ -277,6 +298,11 @@ bind lh_subch lh_subch_cover #(
     .ref_issue(ref_issue),
     .ref_due(ref_due),
     .ref_urgent(ref_urgent),
+    .ref_sb(ref_sb),
+    .ref_sb_bank(ref_sb_bank),
+    .closing_row(u_sched.u_row.closing_reg),
+    .row_pre_ok(u_sched.row_pre_ok),
+    .mit_busy(bank_busy),
     .write_mode(u_sched.u_col.write_mode_reg),
     .write_next(u_sched.u_col.write_next),
     .write_stalled(u_sched.u_col.write_stalled),
