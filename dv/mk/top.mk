@@ -58,6 +58,10 @@ TOP_APPLY_MODES += ref_set_short ref_set_reset ref_set_leave
 $(TOP_BINARIES): dv/tb/tb_lh_top_refbound.sv
 TOP_APPLY_MODES += ref_bound_ab ref_bound_sb
 
+# same-bank sets at their bound with the shortest interval beside mitigation of every sampled ACT
+$(TOP_BINARIES): dv/tb/tb_lh_top_sbmit.sv
+TOP_APPLY_MODES += sbmit
+
 $(foreach m,$(TOP_APPLY_MODES),$(eval $(call vtest_shared,top_$(m),$(call top_binary,top_$(m)),tb_lh_top,+mode=$(m))))
 
 # the balance carried across applies under traffic, reduced build only
