@@ -662,11 +662,13 @@ with its reason. This release misses these targets:
 Other weaknesses:
 
 - The precharges that close the banks of a REFSB at its bound go ahead of
-  mitigation commands, so that mitigation work cannot delay the REFSB. No
-  test has put such a precharge beside a ready mitigation command: the cover
-  point `cp_sb_close_beside_mit` of `lh_sched_chk` is not reached, and
-  `top_ref_bound_sb` makes no mitigation ACT. The margin of 32 cycles in T_SB
-  for the precharges of both ranks is argued and not measured at its edge.
+  mitigation commands, so that mitigation work cannot delay the REFSB.
+  `top_sbmit` puts such precharges beside ready mitigation commands (cover
+  point `cp_sb_close_beside_mit`, 320 times over its three seeds), but only
+  at the reset bank timing, with every mitigation from sampling, and far from
+  the edge of the mitigation bound (its longest mitigation took 140 cycles
+  against a bound of about 900). The margin of 32 cycles in T_SB for the
+  precharges of both ranks is argued and not measured at its edge.
 - Refresh across a timing apply that leaves same-bank refresh: a rank with a
   set in progress keeps its old mode until the set is complete. If an
   earlier apply lowered `PULLIN` in mid-set, the rest of the set waits for
