@@ -751,7 +751,7 @@ Other weaknesses:
   random-line input ends with `RH_THROTTLES` at 6 where the testbench's
   tracker model gives 5, outside its allowance for a throttle within a cycle
   of an interval edge, and whether the RTL or the model is wrong has not
-  been found.
+  been found (`top_rh_attack_bw_throttles`, listed in the known issues).
 - The per-bank limit of four reads per port applies to reads only, and the
   Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
