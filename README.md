@@ -176,7 +176,10 @@ the same testbench without coverage, and `make coverage` expects no data of
 them. They reach no line, branch or cover point that the other tests miss.
 The data of 146 other tests, merged by `scripts/coverage.py`, already give
 3,117 of 3,129 lines, 1,312 of 1,326 branches and 94 of 94 cover points,
-the figures of the last whole run with every test instrumented. The table
+the figures of the last whole run with every test instrumented. The
+`.ci/run` of the results table, without data of the sixteen, gives the same
+lines and branches and 95 of 95 cover points, the new one being
+`cp_sb_close_beside_mit` of `top_sbmit`. The table
 gives the CPU seconds of each run with coverage, in a `make test` of the
 same commit beside these runs where it had finished them and otherwise in
 an earlier `make test` or `.ci/run`, and in `top_plain` from `make
@@ -209,8 +212,10 @@ cores the mutant rows start beside `make test` and the proofs once every unit
 test has its result, so on 8 cores the longest chain sets the wall time. It
 is the `top_plain` build (about 1,000 s in a loaded `make test`) followed by
 `top_rh_benign_acts_seqbw` (2,122 CPU seconds with coverage in the last
-`.ci/run`, 1,091 without), about 35 minutes. Neither figure comes from a
-whole `make ci`, which has not been run with these changes.
+`.ci/run`, 1,091 without), about 35 minutes. Both are estimates. The one
+whole `.ci/run` with these changes, in the results table, ran beside a
+layout and took 65 minutes, and its `make test` alone took 13,718 CPU
+seconds, above this table's estimate.
 
 Tests that run the same testbench binary with different plusargs share one
 build (`vtest_shared` in the Makefile), and each run still writes its log,
@@ -393,16 +398,16 @@ random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| tests | every test passes or is listed | 221 tests: 219 pass and 2 are listed in `dv/known_issues.txt` (`lh_rh_benign`, `top_rh_back_to_back_trc3`), in the `.ci/run` below | `make test` |
+| tests | every test passes or is listed | 228 tests: 223 pass and 5 are listed in `dv/known_issues.txt` (`lh_rh_benign`, `top_rh_back_to_back_trc3`, `top_rh_attack_bw_burst_plain`, `top_rh_attack_bw_burst_metered`, `top_rh_attack_bw_throttles`), in the `.ci/run` below | `make test` |
 | line coverage of the shipped RTL, both builds, whole suite | 90% | 99.6% (3,117 of 3,129 points) | `make coverage` |
 | branch coverage, the same | 90% | 98.9% (1,312 of 1,326) | `make coverage` |
-| cover points of the test plan | every one hit | 94 of 94 | `make coverage` |
-| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 500 s, in the `.ci/run` below | `make formal` |
+| cover points of the test plan | every one hit | 95 of 95 | `make coverage` |
+| formal tasks of `make formal` | every task decided and passing | 21 of 21 SymbiYosys tasks and the Verilator check pass, 848 s, in the `.ci/run` below | `make formal` |
 | scheduler starvation bound W of the specification, whole scheduler at two-entry queues (W over 10,000 cycles there) | proved | not proved: the base case passes to depth 10 and k-induction at depth 10 does not close (56 s) | `make formal-sched-bound` (in `make formal-full`) |
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
-| mutant rows in CI | every row killed | 41 of 41 live rows killed in 2,265 s in the `.ci/run` below; m016 and m030 waived, m026, m034, m041 and m053 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
-| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | passes in 3,374 s (56 minutes) on 8 cores with nothing else running, on the commit before this README change: lint 355 s, elab 196 s, `make test` 2,873 s, coverage 4 s, formal 500 s, mutants 2,265 s from 1,070 s. The longest run was `top_rh_benign_acts_seqbw` (2,194 s wall, 2,122 CPU s). The time on 2 cores is not known; `make ci` takes about 12,750 CPU seconds, which on 2 cores is over 100 minutes | `.ci/run` |
+| mutant rows in CI | every row killed | 41 of 41 live rows killed in 3,904 s, started beside `make test`, in the `.ci/run` below; m016 and m030 waived, m026, m034, m041 and m053 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
+| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | passes in 3,904 s (65 minutes) on 8 cores beside a layout in detailed routing on 2 threads and one other simulation, on the commit before this README change: lint 447 s, elab 228 s, `make test` 2,828 s, coverage 2 s, formal 848 s from 1,822 s, mutants 3,904 s from 0 s. The builds and runs of `make test` took 13,718 CPU seconds (4,355 and 9,363) under that load, more than the estimate of the cost table, and the longest run was `top_rh_benign_acts_seqbw` in `top_plain` (1,785 s wall, 1,162 CPU s). The 30-minute aim is missed, and the time on 2 cores is not measured; at this CPU time it would be over 100 minutes | `.ci/run` |
 
 The coverage figures are of that run.
 
@@ -749,9 +754,11 @@ Other weaknesses:
   targets fail on `+alone_clean`. The draw gave subchannel 1 on seeds 1 to 5
   and 8 and subchannel 0 on seeds 6 and 7. Under metering, seed 3 of the
   random-line input ends with `RH_THROTTLES` at 6 where the testbench's
-  tracker model gives 5, outside its allowance for a throttle within a cycle
-  of an interval edge, and whether the RTL or the model is wrong has not
-  been found (`top_rh_attack_bw_throttles`, listed in the known issues).
+  tracker model gives 5 (`top_rh_attack_bw_throttles`, listed in the known
+  issues). The model is wrong: port 0 also asked for a line of an attacked
+  row, and the model charges the mitigation ACTs of a row that two ports
+  asked for to port 0, while the specification (Metering) charges the port
+  whose demand ACT raised the trigger, here port 1, as the RTL does.
 - The per-bank limit of four reads per port applies to reads only, and the
   Murphi ordering model includes neither the limit nor the hold slots.
 - Port insertions yield to a waiting scrub request, one insertion cycle per
