@@ -213,6 +213,10 @@ formal-model-sim:
 	echo "tb_lh_rh_seq build and run: $$(( $$(date +%s) - start )) s"; \
 	grep -q "^PASS" $(BUILD)/formal/tb_lh_rh_seq.log || { echo "FAIL tb_lh_rh_seq"; exit 1; }
 
+# the OpenROAD flow of the build machine, unless FLOW_HOME names another
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
 # ASAP7 synthesis and slow-corner timing, LH_BUILD=full or reduced (outside CI)
 synth:
 	syn/synth.sh
@@ -228,15 +232,15 @@ synth-unit:
 # syn/sizes.mk are past the 40,000 cells that the flow routes on the build
 # machine, so they are laid out at their reduced sizes.
 include syn/sizes.mk
-PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr lh_rh lh_bank lh_ecc lh_axi lh_mit lh_sched
+PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr lh_rh lh_bank lh_ecc lh_pm lh_scrub lh_axi lh_mit lh_sched
 pnr_size = $(if $(filter $(1),$(LH_REDUCED_UNITS)),reduced,full)
 pnr_layout = $(1)$(if $(filter $(1),$(LH_REDUCED_UNITS)),_reduced)
 pnr:
 	@if [ -n "$(UNIT)" ]; then \
-		LH_UNIT=$(UNIT) LH_UNIT_SIZE=$(call pnr_size,$(UNIT)) syn/pnr.sh; \
+		LH_BUILD_DIR=$(abspath $(BUILD)) LH_UNIT=$(UNIT) LH_UNIT_SIZE=$(call pnr_size,$(UNIT)) syn/pnr.sh; \
 	else \
 		status=0; \
-		$(foreach unit,$(PNR_UNITS),LH_UNIT=$(unit) LH_UNIT_SIZE=$(call pnr_size,$(unit)) syn/pnr.sh || status=1;) \
+		$(foreach unit,$(PNR_UNITS),LH_BUILD_DIR=$(abspath $(BUILD)) LH_UNIT=$(unit) LH_UNIT_SIZE=$(call pnr_size,$(unit)) syn/pnr.sh || status=1;) \
 		python3 syn/pnr_report.py $(BUILD) $(foreach unit,$(PNR_UNITS),$(call pnr_layout,$(unit))) || status=1; \
 		exit $$status; \
 	fi

@@ -8,9 +8,10 @@ laid out at its reduced size of syn/sizes.mk (lh_sched_reduced). Reads, for
 each layout, BUILD_DIR/pnr_LAYOUT/reports/asap7/unit_LAYOUT/base/
 lh_pnr_summary.txt (syn/pnr_sta.tcl) and 5_route_drc.rpt, and the detailed
 router's log 5_2_route.log. A layout that names no module of rtl/ is an error. A missing report or figure, or a line of the
-summary or of the DRC report that no rule accepts, is an error (status 1).
-A unit with an unrouted net, a router DRC violation or a negative slack
-fails (status 2).
+summary or of the DRC report that no rule accepts, an empty layout, a slack
+that no path sets, or constraints that leave an endpoint, flop or port
+untimed, is an error (status 1). A unit with an unrouted net, a router DRC
+violation, a negative slack or a failing endpoint fails (status 2).
 """
 
 import os
@@ -34,9 +35,14 @@ def read_lines(path):
 SUMMARY_RULES = [
     (re.compile(r"^(nets|unrouted|cells|macros) (\d+)$"), lambda m: (m.group(1), int(m.group(2)))),
     (re.compile(r"^(area|core_area) (-?[0-9.]+)$"), lambda m: (m.group(1), float(m.group(2)))),
-    (re.compile(r"^(setup|hold) (WC|BC) (-?[0-9.]+|INF|-INF) (-?[0-9.]+)$"),
-     lambda m: (f"{m.group(1)}_{m.group(2)}", (float(m.group(3).replace("INF", "inf")), float(m.group(4))))),
+    (re.compile(r"^(setup|hold) (WC|BC) (-?[0-9.]+(?:e[-+]?[0-9]+)?) (-?[0-9.]+(?:e[-+]?[0-9]+)?)$"),
+     lambda m: (f"{m.group(1)}_{m.group(2)}", (float(m.group(3)), float(m.group(4))))),
+    (re.compile(r"^violations (setup|hold) (\d+)$"), lambda m: (f"violations_{m.group(1)}", int(m.group(2)))),
+    (re.compile(r"^constraints (complete|incomplete)$"), lambda m: ("constraints", m.group(1))),
 ]
+
+# the timer gives a slack of about 1e30 where no path is constrained
+NO_PATH = 1e20
 
 
 def parse_summary(path):
@@ -50,11 +56,20 @@ def parse_summary(path):
                 break
         else:
             raise ReportError(f"{path}:{lineno}: unparsed line: {line}")
-    wanted = ["nets", "unrouted", "cells", "macros", "area", "core_area"]
+    wanted = ["nets", "unrouted", "cells", "macros", "area", "core_area", "violations_setup",
+              "violations_hold", "constraints"]
     wanted += [f"{check}_{corner}" for check in ("setup", "hold") for corner in CORNERS]
     for key in wanted:
         if key not in values:
             raise ReportError(f"{path}: no {key}")
+    if values["cells"] == 0 or values["nets"] == 0:
+        raise ReportError(f"{path}: no cells or no routed nets")
+    if values["constraints"] != "complete":
+        raise ReportError(f"{path}: constraints leave endpoints, flops or ports untimed (see lh_pnr_sta.log)")
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            if abs(values[f"{check}_{corner}"][0]) >= NO_PATH:
+                raise ReportError(f"{path}: no {check} path timed at {corner}")
     return values
 
 
@@ -117,7 +132,7 @@ def unit_row(build, unit):
 
 
 def slack(value):
-    return "none" if value == float("inf") else f"{value:.1f}"
+    return f"{value:.1f}"
 
 
 def main(argv):
@@ -139,7 +154,10 @@ def main(argv):
             status = 1
             continue
         slacks = [v[f"{check}_{corner}"][0] for corner in CORNERS for check in ("setup", "hold")]
-        met = v["unrouted"] == 0 and v["drc"] == 0 and all(s >= 0 for s in slacks)
+        negative = [v[f"{check}_{corner}"][1] for corner in CORNERS for check in ("setup", "hold")]
+        met = (v["unrouted"] == 0 and v["drc"] == 0 and all(s >= 0 for s in slacks)
+               and all(t >= 0 for t in negative)
+               and v["violations_setup"] == 0 and v["violations_hold"] == 0)
         if not met and status == 0:
             status = 2
         row = [unit, size, str(v["cells"]), str(v["macros"]), f"{v['area']:.1f}", str(v["nets"]),

@@ -45,10 +45,17 @@ puts $f "cells $cells"
 puts $f "macros $macros"
 puts $f "area [format %.1f $area]"
 puts $f "core_area [format %.1f $core_area]"
+# slacks unrounded, so that a slack just below zero reads as negative
 foreach corner $::env(CORNERS) {
-  puts $f "setup $corner [format %.1f [worst_slack -max -corner $corner]] [format %.1f [total_negative_slack -max -corner $corner]]"
-  puts $f "hold $corner [format %.1f [worst_slack -min -corner $corner]] [format %.1f [total_negative_slack -min -corner $corner]]"
+  puts $f "setup $corner [worst_slack -max -corner $corner] [total_negative_slack -max -corner $corner]"
+  puts $f "hold $corner [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]"
 }
+puts $f "violations setup [sta::endpoint_violation_count max]"
+puts $f "violations hold [sta::endpoint_violation_count min]"
+
+# an unclocked flop, an endpoint or port without constraint, or a loop
+# leaves paths that no slack above covers
+puts $f "constraints [expr {[check_setup -verbose -unconstrained_endpoints -no_clock -no_input_delay -no_output_delay -loops] ? "complete" : "incomplete"}]"
 close $f
 
 # the worst path of each check at each corner, for a failing unit

@@ -405,6 +405,8 @@ def main():
     print("== worst failing path per endpoint unit")
     for u, (slack, n, s, e) in by_end_unit.items():
         print(f"{u:<12}{slack:>8.1f} ps {n:>6} endpoints  {s} -> {e}")
+    if int(summary["setup_violations"]) > 0 or failing or float(summary["wns"]) < 0:
+        return 2
     return 0
 
 

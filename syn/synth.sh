@@ -33,8 +33,7 @@ fi
 
 "${orfs[@]}" synth
 
-# the ORFS run target pipes through tee and loses the exit status, so stale
-# reports are removed first and a failed run leaves none
+# stale reports are removed first, so a failed run leaves none
 rm -f "$reports"/lh_sta_*.txt
 "${orfs[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=lh_sta > /dev/null
 report=(python3 "$root/syn/syn_report.py")
