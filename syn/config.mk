@@ -83,6 +83,21 @@ endif
 # found no legal site for a leaf buffer between them, so lh_rh gets a larger die
 ifeq ($(DESIGN_NAME),lh_rh)
 export CORE_UTILIZATION ?= 30
+# hold repair aims 40 ps above zero: with 10 ps the fast corner ended at
+# -10.8 ps after detailed routing, where the repair only saw the estimate
+# of global routing
+export HOLD_SLACK_MARGIN ?= 40
+endif
+# lh_scrub's 2,190 pins (two lines and the open row of every bank) need a die
+# perimeter of 210 um, and at 40% the die has 171 um
+ifeq ($(DESIGN_NAME),lh_scrub)
+export CORE_UTILIZATION ?= 20
+endif
+# at 40% global routing ended with overflow, in lh_axi between the write data
+# tiles and the AXI pins, where its hold buffers also sit, and in lh_sched
+# next to the write queue's data tiles, where the four ports' write data meet
+ifneq ($(filter lh_axi lh_sched,$(DESIGN_NAME)),)
+export CORE_UTILIZATION ?= 30
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60

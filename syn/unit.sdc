@@ -7,7 +7,9 @@
 # budgets of the block instead.
 
 set clk_period 3125.0
-create_clock -name clk -period $clk_period [get_ports clk]
+# lh_sched's queue_clk is clk through a clock gate in lh_subch, so both
+# ports carry the one clock and every flop of the unit is timed
+create_clock -name clk -period $clk_period [get_ports -quiet {clk queue_clk}]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
