@@ -230,9 +230,11 @@ synth-unit:
 # layout unit by unit, for example make pnr UNIT=lh_ref, outside CI; without
 # UNIT every unit of PNR_UNITS in turn, then one table. The units of
 # syn/sizes.mk are past the 40,000 cells that the flow routes on the build
-# machine, so they are laid out at their reduced sizes.
+# machine, so they are laid out at their reduced sizes. lh_subch_shell and
+# lh_top_shell hold the logic of lh_subch and lh_top outside their units.
 include syn/sizes.mk
-PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr lh_rh lh_bank lh_ecc lh_pm lh_scrub lh_axi lh_mit lh_sched
+PNR_UNITS ?= lh_map lh_ref lh_phy lh_csr lh_rh lh_bank lh_ecc lh_pm lh_scrub lh_axi lh_mit lh_sched \
+	lh_subch_shell lh_top_shell
 pnr_size = $(if $(filter $(1),$(LH_REDUCED_UNITS)),reduced,full)
 pnr_layout = $(1)$(if $(filter $(1),$(LH_REDUCED_UNITS)),_reduced)
 pnr:

@@ -57,7 +57,7 @@ LH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(foreach m,$(LH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(LH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # slow corner first: timing reports use it
 export CORNER       = WC
@@ -93,11 +93,38 @@ endif
 ifeq ($(DESIGN_NAME),lh_scrub)
 export CORE_UTILIZATION ?= 20
 endif
-# at 40% global routing ended with overflow, in lh_axi between the write data
+# At 40% global routing ended with overflow, in lh_axi between the write data
 # tiles and the AXI pins, where its hold buffers also sit, and in lh_sched
-# next to the write queue's data tiles, where the four ports' write data meet
+# next to the write queue's data tiles, where the four ports' write data meet.
+# At 30% with halos of 2 um a flop of lh_axi was left with no legal site
+# between tiles and lh_sched still overflowed, so both keep 5 um around each
+# tile for cells and wires.
 ifneq ($(filter lh_axi lh_sched,$(DESIGN_NAME)),)
 export CORE_UTILIZATION ?= 30
+export MACRO_PLACE_HALO = 5 5
+endif
+# Shells: lh_subch and lh_top with the units that have a layout of their own
+# cut out. Every pin of such a unit is a port of the shell, 23,073 ports in
+# lh_subch_shell and 35,853 in lh_top_shell, so the die is sized for the pins
+# and they are placed one track apart.
+LH_SHELL_UNITS_lh_subch_shell = lh_bank lh_ref lh_sched lh_rh lh_mit lh_phy lh_ecc lh_scrub lh_pm
+LH_SHELL_UNITS_lh_top_shell   = lh_axi lh_csr lh_map lh_subch
+ifneq ($(LH_SHELL_UNITS_$(LH_UNIT)),)
+export LH_SHELL_UNITS     = $(LH_SHELL_UNITS_$(LH_UNIT))
+export LH_UNIT_SDC        = $(LH_ROOT)/syn/unit.sdc
+export SYNTH_BLACKBOXES   = $(LH_SHELL_UNITS)
+# keep_hierarchy stops at a blackbox, which has no cost
+export SYNTH_HIERARCHICAL = 0
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION   =
+endif
+ifeq ($(LH_UNIT),lh_subch_shell)
+export DIE_AREA  = 0 0 330 330
+export CORE_AREA = 1.08 1.08 328.92 328.92
+endif
+ifeq ($(LH_UNIT),lh_top_shell)
+export DIE_AREA  = 0 0 520 520
+export CORE_AREA = 1.08 1.08 518.92 518.92
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60

@@ -36,9 +36,33 @@ fi
 mkdir -p "$work"
 echo "$inputs" > "$work/lh_inputs.sha256"
 cd "$work"
+
+# a shell (lh_subch_shell, lh_top_shell) is the module of that name with the
+# units of LH_SHELL_UNITS in syn/config.mk cut out
+module=$unit
+case $unit in *_shell) module=${unit%_shell} ;; esac
+
 orfs=(make --no-print-directory -f "$FLOW_HOME/Makefile"
       DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" LH_BUILD="$LH_BUILD" LH_UNIT_SIZE="$LH_UNIT_SIZE"
-      DESIGN_NAME="$unit" DESIGN_NICKNAME="$name" SDC_FILE="$root/syn/unit.sdc")
+      DESIGN_NAME="$module" DESIGN_NICKNAME="$name" SDC_FILE="$root/syn/unit.sdc")
+
+# shell netlist: the module synthesized with its units as blackboxes, then
+# each unit instance turned into ports by syn/pnr_shell.tcl. The netlist is
+# replaced only when it changes, so a finished layout is not run again.
+if [ "$module" != "$unit" ]; then
+  synth=$work/results/asap7/$name/rtl
+  "${orfs[@]}" FLOW_VARIANT=rtl "$synth/1_2_yosys.v"
+  setting() { "${orfs[@]}" "print-$1" | sed -n "s/^$1: //p"; }
+  LH_SHELL_UNITS=$(setting LH_SHELL_UNITS) MIN_BUF_CELL_AND_PORTS=$(setting MIN_BUF_CELL_AND_PORTS) \
+    LH_SHELL_RESULTS=$synth LH_SHELL_NETLIST=$synth/shell_new.v LH_SHELL_REPORT=$synth/shell_stat.txt \
+    DESIGN_NAME=$module yosys -q -l "$work/logs/asap7/$name/rtl/shell.log" -c "$root/syn/pnr_shell.tcl"
+  if cmp -s "$synth/shell_new.v" "$synth/shell.v"; then
+    rm "$synth/shell_new.v"
+  else
+    mv "$synth/shell_new.v" "$synth/shell.v"
+  fi
+  orfs+=(SYNTH_NETLIST_FILES="$synth/shell.v" SDC_FILE="$root/syn/pnr_shell.sdc")
+fi
 
 # a run that stops early must leave no summary of an earlier run
 rm -f "$reports/lh_pnr_summary.txt" "$work/$name.pnr.txt"

@@ -3,8 +3,9 @@
 
 Usage: pnr_report.py BUILD_DIR LAYOUT...
 
-A layout is a unit name (lh_csr), or the unit name with _reduced for a unit
-laid out at its reduced size of syn/sizes.mk (lh_sched_reduced). Reads, for
+A layout is a unit name (lh_csr), the unit name with _reduced for a unit
+laid out at its reduced size of syn/sizes.mk (lh_sched_reduced), or a module
+name with _shell for its logic outside the units (lh_subch_shell). Reads, for
 each layout, BUILD_DIR/pnr_LAYOUT/reports/asap7/unit_LAYOUT/base/
 lh_pnr_summary.txt (syn/pnr_sta.tcl) and 5_route_drc.rpt, and the detailed
 router's log 5_2_route.log. A layout that names no module of rtl/ is an error. A missing report or figure, or a line of the
@@ -110,8 +111,9 @@ def parse_route_log(path):
 def unit_size(root, layout):
     """(unit, size) of a layout name, checked against the rtl folder"""
     unit, size = layout, "full"
-    if layout.endswith("_reduced"):
-        unit, size = layout[: -len("_reduced")], "reduced"
+    for suffix in ("_reduced", "_shell"):
+        if layout.endswith(suffix):
+            unit, size = layout[: -len(suffix)], suffix[1:]
     if not os.path.isfile(os.path.join(root, "rtl", f"{unit}.v")):
         raise ReportError(f"no unit {unit} in rtl/")
     return unit, size

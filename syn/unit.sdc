@@ -42,6 +42,7 @@ array set boundary {
   lh_subch      {cg_test_en misc}
   lh_clock_gate {test_en misc}
   lh_sync       {async_in misc}
+  lh_top        {rst_n misc cg_test_en misc temp_rate misc irq host}
 }
 
 proc lh_port_budget { design name } {
