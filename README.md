@@ -234,8 +234,8 @@ compiled once per set of compiler flags.
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/units.txt` | yes |
 | `make formal-full` | `make formal`, then the whole-scheduler starvation bound, which is not proved (see the starvation known issue) and so stays out of CI | no |
 | `make model` | the Murphi models of the ordering rules and the tracker pipeline (needs rumur) | no |
-| `make synth`, `make synth-unit UNIT=NAME` | ASAP7 synthesis and slow-corner timing of the block or one unit (needs `FLOW_HOME`) | no |
-| `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow, lh_axi, lh_mit and lh_sched at reduced sizes | no |
+| `make synth`, `make synth-unit UNIT=NAME` | ASAP7 synthesis and slow-corner timing of the block or one unit, failing on a negative slack | no |
+| `make pnr`, `make pnr UNIT=NAME` | layout unit by unit with the stock OpenROAD flow, lh_axi, lh_mit and lh_sched at reduced sizes, and the logic of lh_subch and lh_top outside their units | no |
 | `make gate`, `make gate-reset`, `make gate-top`, `make gate-NAME` | gate-level tests of the reduced netlist and of routed units | no |
 | `make benign-replay` | the tracker C model over recorded ACT streams | no |
 
@@ -267,18 +267,27 @@ between units 30% of the cycle and each port wired to a port of `lh_top` the
 block's own budgets.
 
 `make pnr` places and routes the block unit by unit, because the reduced
-build has 560,474 cells (`make synth LH_BUILD=reduced`), far past 40,000 and
-past what the flow routes on the build machine (about 30,000 cells an hour,
-and 18 GB at 60,000 cells). The units of up to 40,000 cells (lh_map, lh_ref,
-lh_phy, lh_csr, lh_rh, lh_bank and lh_ecc) are synthesized at their
+build has 561,419 cells (`make synth LH_BUILD=reduced`), far past 40,000 and
+past what the flow routes on the build machine, where detailed routing alone
+held 16.6 GB for the 35,227 cells of lh_rh. The units lh_map, lh_ref, lh_phy,
+lh_csr, lh_rh, lh_bank, lh_ecc, lh_pm and lh_scrub are laid out at their
 full-build size. lh_axi, lh_mit and lh_sched are larger, so `make pnr` builds
 them at the reduced sizes of `syn/sizes.mk`, which keep every part of the
 unit and shrink only its queues, tables and bank count. Their work folders
 and table rows carry the suffix `_reduced`, and `make synth-unit UNIT=NAME
-LH_UNIT_SIZE=reduced` synthesizes them at the same size. Each unit is taken
-through the stock flow (floorplan, placement, clock tree, routing and final
-report) under `syn/config.mk` and `syn/unit.sdc`. `make pnr` lays out the ten
-units in turn and prints one table.
+LH_UNIT_SIZE=reduced` synthesizes them at the same size. Two shells hold the
+rest of the design. `lh_subch_shell` is lh_subch with its nine units cut out,
+so it keeps the four clock gates, the flight counters, the ACT stage and the
+glue, and `lh_top_shell` is lh_top with lh_axi, lh_csr, lh_map and lh_subch
+cut out, so it keeps the reset registers, `lh_sync` and the glue.
+`syn/pnr_shell.tcl` turns every pin of a cut-out unit into a port of the
+shell (23,073 ports in lh_subch_shell and 35,853 in lh_top_shell), which
+`syn/pnr_shell.sdc` times as a port between units. So every module of
+`rtl/lh_top.f` belongs to exactly one layout. Each layout is taken through
+the stock flow (floorplan, placement, clock tree, routing and final report)
+under `syn/config.mk` and `syn/unit.sdc`. `make pnr` lays out the 14 layouts
+in turn and prints one table. It uses the flow in `FLOW_HOME` (by default
+`/opt/orfs/flow`) with 2 threads per step (`NUM_CORES`).
 
 | unit | reduced size | defines |
 |---|---|---|
@@ -286,17 +295,25 @@ units in turn and prints one table.
 | lh_mit | 8 banks (one rank, 2 bank groups), 4 entries per bank | `LH_REDUCED` |
 | lh_sched | 8 banks, 16 read and 8 write entries, every picker, age matrix and the insertion stage | `LH_REDUCED`, `LH_RQ_DEPTH` 16, `LH_WQ_DEPTH` 8 |
 
-In the reduced build each lh_mit has 14,913 cells, each lh_axi 55,939 to
-56,553 and lh_sched 220,430 (`make synth LH_BUILD=reduced`), so lh_axi stays
-past 40,000 at its reduced size. Its read and write transaction tables
-(`LH_RD_TXNS` 64, `LH_WR_TXNS` 32) are fixed in `rtl/lh_defs.vh`, and the
-read table's index width is fixed at 6 bits in `lh_axi_ar`, so a smaller
-table needs these made overridable in the RTL. The reduced lh_sched has not
-been synthesized. `syn/pnr_report.py` reads each unit's reports
-and fails on a missing report or figure, a line it cannot read, an unrouted
-net, a router DRC violation or a negative slack. Setup and hold are timed at
-the slow (WC) and fast (BC) corners with parasitics from the routed layout,
-and every port has separate maximum and minimum delays. A port that `lh_top`
+At these sizes the flow's synthesis gives lh_axi 66,555 cells and 36 RAM
+tiles and lh_sched 59,003 cells and 13 RAM tiles, so both stay past 40,000.
+lh_axi's read and write transaction tables (`LH_RD_TXNS` 64, `LH_WR_TXNS`
+32) are fixed in `rtl/lh_defs.vh`, and the read table's index width is fixed
+at 6 bits in `lh_axi_ar`, so a smaller table needs these made overridable in
+the RTL.
+
+`syn/pnr_sta.tcl` times each routed layout with the parasitics extracted from
+it, at the slow (WC) and fast (BC) corners, and `syn/pnr_report.py` reads its
+summary, the router's DRC report and the router's log. The report fails on a
+missing report or figure, a line it cannot read, a layout with no cells, an
+unrouted net, a router DRC violation, a negative worst or total slack, a
+failing endpoint, a slack that no path sets, and constraints that leave a
+flop unclocked or an endpoint or port without a delay (`check_setup`).
+`syn/pnr.sh` starts a layout again from synthesis when the RTL, a file of
+`syn/` or a layout setting of the environment has changed since its last
+run, and removes the old summary before the flow runs, so a table row is
+never that of an earlier layout. Every data port has separate maximum and
+minimum delays. A port that `lh_top`
 wires straight to one of its own ports (the AXI, APB and PHY ports, `irq`,
 `cmd0` and `cmd1` of lh_sched, and the test and asynchronous inputs) is timed
 from the `clk` port with the budgets of `syn/lehira.sdc`. A port between units
@@ -307,6 +324,19 @@ need hold buffers for the insertion delay of the tree (160 to 300 ps at the
 slow corner), so `syn/pnr_hold.tcl` lets the resizer add buffers up to the
 whole cell area with a hold margin of 10 ps, and lh_phy, with its 642 PHY
 inputs, is placed at a core utilization of 25%.
+
+lh_sched has two clock ports, `clk` and `queue_clk`, which lh_subch drives
+from `clk` through a clock gate. `syn/unit.sdc` puts the one clock on both,
+so the read and write queues and the insertion stage are timed. Before this
+release `queue_clk` had no clock in the unit's constraints and those flops
+were left untimed. The flow builds one tree from each port, and in the
+layouts tried the two trees were about 420 ps apart, so the inputs that
+enter the queues take hold buffers (9,105 to 13,936 of them).
+
+Other settings of single units in `syn/config.mk`, each with its reason
+there: lh_rh, lh_axi and lh_sched are placed at a core utilization of 30%
+and lh_scrub at 20%, lh_axi and lh_sched keep 5 um around each RAM tile,
+and lh_rh's hold repair aims 40 ps above zero.
 
 The reset is timed in two parts. `syn/sta.tcl` times the path from the
 `rst_n` port to the 15 reset registers of `lh_top` (14 in the reduced build)
@@ -478,11 +508,10 @@ RTL and were not run again on this release.
 
 ### Layout and gate level
 
-Layout on ASAP7 at 320 MHz, unit by unit at full-build size under
-`syn/unit.sdc`. The target of every unit is every net routed, no router DRC
-violation and no negative setup or hold slack at either corner. Cells exclude
-tap cells and fillers, and the area is that of the placed cells. Slacks are in
-ps.
+Layout on ASAP7 at 320 MHz, unit by unit under `syn/unit.sdc`. The target
+of every layout is every net routed, no router DRC violation and no negative
+setup or hold slack at either corner. Cells exclude tap cells and fillers,
+and the area is that of the placed cells. Slacks are in ps.
 
 | unit | cells | area (um2) | routed nets | unrouted | DRC | setup WC | hold WC | setup BC | hold BC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -490,37 +519,72 @@ ps.
 | lh_ref | 1,665 | 202.3 | 1,718 | 0 | 0 | +893.9 | +75.7 | +1,058.4 | +33.7 | `make pnr UNIT=lh_ref` |
 | lh_phy | 24,325 and 14 tiles | 4,263.8 | 26,809 | 0 | 0 | +1,046.4 | +23.0 | +1,260.3 | +12.8 | `make pnr UNIT=lh_phy` |
 | lh_csr | 21,057 | 2,894.4 | 21,101 | 0 | 0 | +114.5 | +60.6 | +1,034.9 | +28.3 | `make pnr UNIT=lh_csr` |
+| lh_rh | 35,227 and 22 tiles | 10,459.2 | 37,983 | 0 | 0 | +632.3 | +89.1 | +1,071.7 | +33.7 | `make pnr UNIT=lh_rh` |
 | lh_bank | 36,504 | 4,435.6 | 36,493 | 0 | 0 | +266.2 | +83.9 | +759.7 | +32.6 | `make pnr UNIT=lh_bank` |
 | lh_ecc | 38,614 | 5,144.0 | 40,636 | 0 | 0 | +1,002.0 | +89.4 | +1,594.1 | +38.1 | `make pnr UNIT=lh_ecc` |
+| lh_pm | 1,665 | 191.6 | 1,807 | 0 | 0 | +695.7 | +81.1 | +975.4 | +33.0 | `make pnr UNIT=lh_pm` |
+| lh_scrub | 7,533 | 820.6 | 9,095 | 0 | 0 | +1,072.5 | +63.4 | +1,630.8 | +31.8 | `make pnr UNIT=lh_scrub` |
+| lh_mit, reduced | 14,637 | 1,708.7 | 14,665 | 0 | 0 | +314.3 | +84.6 | +795.9 | +34.8 | `make pnr UNIT=lh_mit` |
+| lh_axi, reduced | no layout finished | | | | | | | | | `make pnr UNIT=lh_axi` |
+| lh_sched, reduced | no layout finished | | | | | | | | | `make pnr UNIT=lh_sched` |
+| lh_subch_shell | no layout finished | | | | | | | | | `make pnr UNIT=lh_subch_shell` |
+| lh_top_shell | no layout finished | | | | | | | | | `make pnr UNIT=lh_top_shell` |
 
-The six units were laid out on the RTL, constraints and flow settings of
-this release. lh_phy closes hold at its PHY inputs, which are timed from the
-`clk` port, with 10,720 hold buffers from the clock tree step (1,046 endpoints
-before repair) and 7 more after global routing. With the platform's routing
-script, which takes 25% off every layer's capacity, global routing ended in
-congestion near the PHY pins (1,377 overflows at a core utilization of 40%, 60
-at 25% and 255 at 22%), so `syn/config.mk` gives lh_phy a core utilization of
-25% and `syn/fastroute_lh_phy.tcl`, which takes 5% off instead. Global routing
-then ends with no overflow, and detailed routing reaches no violation after 22
-passes (11,007 after the first), in 2 h 9 min and 10.9 GB on 4 threads.
-lh_csr closes hold with 189 buffers from the clock tree step (423 endpoints
-before repair), and its detailed routing reaches no violation after 7 passes
-(5,005 after the first) in 30 minutes and 7.5 GB on 3 threads. lh_bank needs
-no hold buffer, and its detailed routing reaches no violation after 7 passes
-(5,735 after the first) in 34 minutes and 10.7 GB on 3 threads. lh_ecc
-needs no hold buffer either, and its detailed routing reaches no violation
-after 6 passes (5,322 after the first) in 1 h 47 min and 12.0 GB on 2
-threads.
+Not every row was measured on this release. lh_rh, lh_pm and lh_scrub were
+laid out on its RTL and settings and timed again with its `syn/pnr_sta.tcl`
+and `syn/pnr_report.py`. The rows of lh_map, lh_ref, lh_phy, lh_csr, lh_bank
+and lh_ecc come from layouts of earlier releases, and the lh_mit row from the
+table that `make pnr` printed on the previous release. The RTL and settings
+of these units are unchanged since. They were not laid out again, so they
+were not read by the stricter report of this release. Their
+synthesized netlists, with `syn/unit.sdc` of this release, pass
+`check_setup` with no unclocked flop and no unconstrained endpoint or port.
 
-lh_rh has no figures. With its 22 RAM tiles at the core utilization of 40%
-the clock tree step found no legal site for one leaf buffer between the
-tiles, so `syn/config.mk` gives lh_rh 30%. Both runs at 30% were killed by
-the kernel out of memory in detailed routing (16.3 GB with 4,916 violations
-in the second pass, and 15.9 GB in the second pass of a run resumed at
-detailed routing), while other jobs shared the machine. Detailed routing of
-lh_rh needs more than 16 GB on 4 threads. lh_axi (58,382
-cells), lh_mit and lh_sched are past the 40,000 cells that `make pnr` takes
-and are not laid out.
+lh_phy closes hold at its PHY inputs, which are timed from the `clk` port,
+with 10,720 hold buffers from the clock tree step (1,046 endpoints before
+repair) and 7 more after global routing. With the platform's routing script,
+which takes 25% off every layer's capacity, global routing ended in
+congestion near the PHY pins (1,377 overflows at a core utilization of 40%,
+60 at 25% and 255 at 22%), so `syn/config.mk` gives lh_phy a core
+utilization of 25% and `syn/fastroute_lh_phy.tcl`, which takes 5% off
+instead. Global routing then ends with no overflow, and detailed routing
+reaches no violation after 22 passes (11,007 after the first), in 2 h 9 min
+and 10.9 GB on 4 threads. lh_csr closes hold with 189 buffers from the clock
+tree step (423 endpoints before repair), and its detailed routing reaches no
+violation after 7 passes (5,005 after the first) in 30 minutes and 7.5 GB on
+3 threads. lh_bank needs no hold buffer, and its detailed routing reaches no
+violation after 7 passes (5,735 after the first) in 34 minutes and 10.7 GB
+on 3 threads. lh_ecc needs no hold buffer either, and its detailed routing
+reaches no violation after 6 passes (5,322 after the first) in 1 h 47 min
+and 12.0 GB on 2 threads.
+
+lh_rh is placed at a core utilization of 30%, because at 40% its 22 RAM
+tiles left no legal site for a leaf buffer of the clock tree. With a hold
+margin of 10 ps its fast-corner hold slack ended at -10.8 ps after detailed
+routing, because the repair sees only the estimate of global routing, so
+its margin is 40 ps. The clock tree step then adds 2,450 hold buffers (1,198
+endpoints below the margin) and global routing 16 more, and detailed routing
+reaches no violation after 7 passes (6,817 after the first) in 1 h 33 min
+and 16.6 GB on 3 threads. lh_pm needs no setting of its own. lh_scrub is
+placed at 20%, because its 2,190 pins need a die perimeter of 210 um and the
+die at 40% has 171 um.
+
+lh_axi and lh_sched have no finished layout. At a core utilization of 40%
+with 2 um around each RAM tile, global routing of both ended in congestion
+(GRT-0116). At 30% one flop of lh_axi found no legal site between the tiles,
+and lh_sched, with the hold buffers of its two clock trees, still ended with
+about 2,000 overflows. At 30% with 5 um around each tile, the settings of
+this release, global routing of both ends with no overflow: lh_axi after
+19,266 hold buffers at the clock tree step for the inputs that its AXI ports
+feed straight into flops and RAM tiles, in 33 minutes, and lh_sched after
+13,936, in 29 minutes. Neither reached the end of detailed routing. lh_sched
+was killed by the kernel out of memory at 15.2 GB in the first pass, beside
+a CI run and another layout, and lh_axi was stopped before its first pass to
+leave it the memory. So `make pnr UNIT=lh_axi` and `make pnr UNIT=lh_sched`
+have no result. The netlist of lh_subch_shell was built and passes
+`check_setup` under `syn/pnr_shell.sdc`, and its layout reached global
+routing before it was killed by the same shortage of memory. lh_top_shell
+was not laid out.
 
 Gate-level tests:
 
@@ -650,19 +714,21 @@ with its reason. This release misses these targets:
   retired as equivalent, each replaced by a row drawn on its unit, which the
   requirements do not provide for. m050 and m051 were drawn on the units of
   the two waived rows. See the mutation document.
-- Layout covers lh_map, lh_ref, lh_phy, lh_csr, lh_bank and lh_ecc only, so
-  the sign-off by layout is not met. lh_rh fits `make pnr` and has no layout
-  with the present constraints (both runs were killed out of memory in
-  detailed routing on the shared machine). lh_axi, lh_mit and lh_sched are past the flow's size, and
-  `make pnr` now builds them at the reduced sizes of `syn/sizes.mk`, but
-  lh_axi stays past 40,000 cells there and the reduced lh_sched has not been
-  synthesized, so none of the three has been laid out. No top-level test has
-  passed on a netlist. `make gate-top` runs mode `random` of the top-level
-  testbench on the reduced netlist and passes on the RTL (`make
-  gate-top-rtl`), but no netlist build has finished. The flat builds stall,
-  probably in Verilator's inlining, and both hierarchical builds were killed
-  out of memory on the shared machine. Their first pass alone holds 4.8 GB.
-  So the first half of the gate-level sign-off is not met.
+- `make pnr` does not pass. lh_axi and lh_sched (reduced) and the shells
+  of lh_subch and lh_top have no finished layout, so the sign-off by layout
+  is not met (see Layout and gate level). Their global routing passes for
+  lh_axi and lh_sched under the settings of this release, and detailed
+  routing of either needs more than 15 GB, more than the build machine had
+  free beside the other jobs. The units that are met were laid out one at a
+  time on 2 to 4 threads, and the whole `make pnr` on 2 threads runs for
+  more than ten hours. The rows of lh_map, lh_ref, lh_phy, lh_csr, lh_bank,
+  lh_ecc and lh_mit were not laid out again with this release's report. No
+  top-level test has passed on a netlist. `make gate-top` runs mode `random`
+  of the top-level testbench on the reduced netlist and passes on the RTL
+  (`make gate-top-rtl`), but no netlist build has finished. The flat builds
+  stall, probably in Verilator's inlining, and both hierarchical builds
+  were killed out of memory on the shared machine. Their first pass alone
+  holds 4.8 GB. So the first half of the gate-level sign-off is not met.
 
 Other weaknesses:
 
@@ -815,3 +881,27 @@ Other weaknesses:
 - Synthesis and layout figures have no wire load at the block level, so they
   do not show that the tracker update stage, the scheduler's picks or the W
   path of a port will hold after a layout of the whole block.
+- The port budgets of `syn/unit.sdc` do not add up across two units. An
+  input is taken to arrive at 30% of the cycle, but an output leaves 70% of
+  the cycle to the driving unit, so two units that each meet their budgets
+  can miss together by up to 40% of the cycle, and for hold the driver
+  promises less than the receiver assumes (an output minimum of -20 ps
+  against an input minimum of 60 ps). Paths between units are timed whole,
+  without wires, only by `make synth`.
+- Every `cfg_` input of a unit is taken to arrive 150 ps after the clock,
+  on the grounds that each comes straight from a register of lh_csr, which
+  nothing checks. lh_sched's `cmd0` and `cmd1` are timed as PHY outputs,
+  while lh_bank, lh_rh and lh_mit, which take the same nets, time them as
+  inputs between units.
+- The extra clock delay of the clock gates between the gated units (lh_bank,
+  lh_sched, lh_mit, lh_rh, lh_ecc) and the others is not modelled in any
+  unit layout, and lh_sched is laid out with a tree from each of its two
+  clock ports, about 420 ps apart, where lh_subch would build one behind the
+  gate.
+- The fakeregfile RAM tiles have one library, at 0.7 V and 25 C, which both
+  corners use, and the extraction has one set of wire rules, so the RAM pins
+  and the wires are timed at typical values at both corners.
+- `syn/pnr_report.py` counts a net as routed when it has any wire, and
+  does not read maximum slew, capacitance or fanout, nor whether the
+  extracted parasitics cover every net. The clock ports of the shells leave
+  with no output delay.
