@@ -437,7 +437,7 @@ random traffic at 1.048 (`make test-top_reduced_rand_bw`).
 | insertion lemma: a port past the insertion age cap is granted within four grants | proved | proved in the arbiter (`grant`, k-induction at depth 8, 7 s), `stable` passes to depth 8 (9 s), the whole scheduler passes to depth 20 (`insert`, 83 s) | `make formal-arb`, `make formal-sched-insert` |
 | row side: while a read miss past the age cap waits, its bank's open row takes at most `AGED_ROW_CAS` + 1 later reads (`AGED_ROW_CAS` 4 in the proof) | proved | passes to depth 20 (`bypass`, 99 s) | `make formal-sched-bypass` |
 | mutant rows in CI | every row killed | 41 of 41 live rows killed in 3,904 s, started beside `make test`, in the `.ci/run` below; m016 and m030 waived, m026, m034, m041 and m053 retired as equivalent beyond the two waivers (see the known issues) | `make mutants` |
-| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | passes in 3,904 s (65 minutes) on 8 cores beside a layout in detailed routing on 2 threads and one other simulation, on the commit before this README change: lint 447 s, elab 228 s, `make test` 2,828 s, coverage 2 s, formal 848 s from 1,822 s, mutants 3,904 s from 0 s. The builds and runs of `make test` took 13,718 CPU seconds (4,355 and 9,363) under that load, more than the estimate of the cost table, and the longest run was `top_rh_benign_acts_seqbw` in `top_plain` (1,785 s wall, 1,162 CPU s). The 30-minute aim is missed, and the time on 2 cores is not measured; at this CPU time it would be over 100 minutes | `.ci/run` |
+| `.ci/run` on a clean checkout with an empty HOME | about 30 minutes on 8 cores, well under 100 on 2 | passes in 2,838 s (47 minutes) on 8 cores with no other job, on the last commit before the README changes of this release: lint 320 s, elab 195 s, `make test` 1,880 s (223 passed, 5 listed), coverage 3 s, formal 579 s from 1,312 s, mutants 2,838 s from 0 s (41 of 41 killed). The 30-minute aim is missed, and the time on 2 cores is not measured | `.ci/run` |
 
 The coverage figures are of that run.
 
