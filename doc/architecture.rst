@@ -864,6 +864,14 @@ cycle (a fresh HEAVY request) wins over the update and leaves FRESH_HEAVY.
 The age and state that stage C reads therefore always describe the newest
 word, whether it comes from the RAM or a forwarding path.
 
+The charge vote of every sub-bank (a port and a 3-bit lead, 1,280 flops in
+the full build) sits beside its state and age flops and is handled the same
+way. Stage C reads the vote of its sub-bank, applies a demand ACT's port to
+it, writes it back at the end of the cycle and passes the updated port to
+stage D as ``trig_port``. A mitigation ACT passes the vote through unchanged.
+No forwarding path is needed, because the next ACT to the sub-bank reads the
+flops in a later cycle.
+
 The LFSR advances in stage C, once per ACT, through a fixed 32-step XOR
 matrix, which is the single-step update written out 32 times.
 
@@ -921,13 +929,13 @@ inject_parity             in     1            next written header parity wrong
 act_valid                 in     1            ACT in the issue register
 act_addr                  in     31           decoded address record (col 0)
 act_mit                   in     1            the ACT is a mitigation ACT
-act_port                  in     2            port charged for the ACT
+act_port                  in     2            port of a demand ACT's request
 trig_valid                out    1            cycle n+3 for the ACT of cycle n
 trig_bank                 out    BANK_IDX_W   {rank, bank group, bank}
 trig_row                  out    16           aggressor row
 trig_widen                out    1            raised by a mitigation ACT
 trig_sample               out    1            cause: 1 sample, 0 count
-trig_port                 out    2            port to charge
+trig_port                 out    2            sub-bank's charge vote
 ev_to_heavy               out    1            event pulses for the counters
 ev_heavy_window           out    1
 ev_to_light               out    1

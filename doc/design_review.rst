@@ -605,3 +605,56 @@ reviewer who had no part in it, and that reading found C4 to C6.
      - 321 flops per subchannel in the full build and 41 in the reduced
        build.
      - none needed
+
+Charge of defense work
+----------------------
+
+Every mitigation ACT used to be charged to the port of the demand ACT that
+raised its trigger. A benign port reading 16-line bursts whose row lay in the
+sub-bank of a many-sided read attack (T 256, L 4, PROB 16,384, REFS 4) was
+charged for 46 to 54 mitigation ACTs per measured window and throttled, and
+kept 78.1% to 79.9% of its bandwidth. The attacker's spills had made the
+sub-bank HEAVY, so the benign row's ACTs were sampled, and the attacker's
+ACTs closed that row between its reads, so it was activated about six times
+as often as alone. The plan below was written before the RTL change, and
+the rows record what was weighed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 56
+
+   * - #
+     - charge to
+     - finding
+   * - Q1
+     - the port of the demand ACT that raised the trigger (the old rule)
+     - Charges the victim for work that the attack causes, in HEAVY,
+       OVERLAP and fail-closed sampling and in count triggers that the
+       attacker's spills (S) bring forward.
+   * - Q2
+     - the port whose spill made the sub-bank HEAVY
+     - One ACT decides a whole heavy period. A benign port with a fifth of
+       the sub-bank's ACTs takes that spill about one time in five, and the
+       rule says nothing for fresh HEAVY, fail-closed and LIGHT count
+       triggers.
+   * - Q3
+     - the majority port of the bank's demand ACTs, kept in ``lh_mit``
+     - Covers row conflicts, which act per bank, and needs no change to
+       ``lh_rh``. An attacker on one sub-bank of a bank that a benign port
+       streams through could still be outvoted there, and ``lh_mit`` would
+       need the port of every demand ACT as a new input.
+   * - Q4
+     - the majority port of the sub-bank's demand ACTs, a vote per sub-bank
+       in ``lh_rh`` stage C (chosen)
+     - Follows the unit that decides counting, spills and mode. Every mode
+       is covered, because the vote does not depend on why the trigger was
+       raised. The lead saturates at 7, so a port that stops loading a
+       sub-bank loses it within eight ACTs of the new majority. Cost: 5
+       flops per sub-bank (1,280 in the full build) and a 256-way read
+       beside the age flops, read and written in the same stage. The
+       reverse case remains: a port that makes fewer demand ACTs in a
+       sub-bank than another port has its triggers there charged to the
+       other. The holder of the vote makes more of the sub-bank's demand
+       ACTs than the rest together, so under sampling it is charged for at
+       most about twice the triggers of its own ACTs. No test measures
+       this case.

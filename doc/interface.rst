@@ -1128,7 +1128,7 @@ of each victim followed by a PRE of the bank. Victims are served in ascending
 row order.
 
 Each bank has a mitigation queue of four entries. An entry holds the aggressor
-row R and the port charged. The entry in service, the head of the queue, also
+row R and the port charged (see `Metering`_). The entry in service, the head of the queue, also
 holds a victim range (low and high row), in which R is skipped while it lies in
 the range. The range is formed from R with the active RADIUS and ROWS when the
 entry becomes the head, so a tracker apply that changes RADIUS while an entry
@@ -1358,9 +1358,27 @@ which the sub-banks retire through OVERLAP as usual.
 Metering
 ~~~~~~~~
 
-Every mitigation ACT is charged to the port recorded in its entry, which is
-the port of the request whose demand ACT raised the trigger. Each port has a
-charge counter that clears at the start of every metering interval of
+Defense work is charged to the port that loads the sub-bank, not to the
+request whose ACT happened to raise the trigger. Each sub-bank keeps a charge
+vote of a port P and a lead N from 0 to 7, both 0 at reset. Every demand ACT
+updates the vote of its sub-bank in issue order, before its trigger is
+decided. An ACT of port P raises N by one (N stays at 7), an ACT of another
+port lowers N by one while N is above 0, and at N = 0 an ACT of another port
+makes that port P with N = 1. Mitigation ACTs leave the vote unchanged, and
+window boundaries, fresh states, applies and self-refresh keep it. A trigger
+raised by a demand ACT, by count or by sample, in any mode and while the
+tracker has failed closed, gives its entry the P of its sub-bank after that
+ACT's update, and every mitigation ACT of the entry is charged to that port.
+
+A port with more than half of a sub-bank's demand ACTs from any point on holds
+the vote after them, and after a change of majority the new port takes the
+vote within eight of its ACTs net of the others'. A benign row in a sub-bank
+that another port attacks is sampled because the attacker's spills made the
+sub-bank HEAVY, and is activated again because the attacker's ACTs close it,
+so its triggers are charged to the attacker. A port alone in its sub-banks is
+charged for its own triggers.
+
+Each port has a charge counter that clears at the start of every metering interval of
 ``METER_IVL`` cycles. While ``METER_BUDGET`` is not zero, a port whose charge
 exceeds the budget is throttled until the interval ends: it admits at most one
 line request per ``THROTTLE.INTERVAL`` cycles, as a port forced by
