@@ -864,13 +864,17 @@ cycle (a fresh HEAVY request) wins over the update and leaves FRESH_HEAVY.
 The age and state that stage C reads therefore always describe the newest
 word, whether it comes from the RAM or a forwarding path.
 
-The charge vote of every sub-bank (a port and a 3-bit lead, 1,280 flops in
-the full build) sits beside its state and age flops and is handled the same
-way. Stage C reads the vote of its sub-bank, applies a demand ACT's port to
-it, writes it back at the end of the cycle and passes the updated port to
-stage D as ``trig_port``. A mitigation ACT passes the vote through unchanged.
-No forwarding path is needed, because the next ACT to the sub-bank reads the
-flops in a later cycle.
+The spill vote of every sub-bank (a port and a 3-bit lead) sits in flops
+beside its state and age flops, 1,280 flops in each copy of the full build
+and 160 in the reduced build. Stage C reads the vote of its sub-bank, and a
+demand ACT that misses a full table (``full_miss`` of ``lh_rh_update``)
+applies its port to it. The vote is written back at the end of the cycle,
+where ``clear_all`` wins and sets the lead to 0, as it wins over the state
+and age. The port given with the trigger (``trig_port``) is chosen in stage C
+from the updated vote: the vote's port for a sampled trigger that is not a
+count trigger while the updated lead is above 0, and the ACT's own port
+otherwise. No forwarding path is needed, because the next ACT to the
+sub-bank reads the flops in a later cycle.
 
 The LFSR advances in stage C, once per ACT, through a fixed 32-step XOR
 matrix, which is the single-step update written out 32 times.
@@ -935,7 +939,7 @@ trig_bank                 out    BANK_IDX_W   {rank, bank group, bank}
 trig_row                  out    16           aggressor row
 trig_widen                out    1            raised by a mitigation ACT
 trig_sample               out    1            cause: 1 sample, 0 count
-trig_port                 out    2            sub-bank's charge vote
+trig_port                 out    2            port to charge (see above)
 ev_to_heavy               out    1            event pulses for the counters
 ev_heavy_window           out    1
 ev_to_light               out    1

@@ -616,45 +616,64 @@ charged for 46 to 54 mitigation ACTs per measured window and throttled, and
 kept 78.1% to 79.9% of its bandwidth. The attacker's spills had made the
 sub-bank HEAVY, so the benign row's ACTs were sampled, and the attacker's
 ACTs closed that row between its reads, so it was activated about six times
-as often as alone. The plan below was written before the RTL change, and
-the rows record what was weighed.
+as often as alone. A first plan (Q4 below, a majority vote of all demand ACTs
+of the sub-bank) was read by a reviewer who had no part in it, and that
+reading found R1 to R4. The rule of the interface specification (Metering)
+is Q5.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 56
+   :widths: 4 36 60
 
    * - #
      - charge to
      - finding
    * - Q1
      - the port of the demand ACT that raised the trigger (the old rule)
-     - Charges the victim for work that the attack causes, in HEAVY,
-       OVERLAP and fail-closed sampling and in count triggers that the
-       attacker's spills (S) bring forward.
+     - Charges the victim for work that the attack causes in HEAVY and
+       OVERLAP sampling.
    * - Q2
      - the port whose spill made the sub-bank HEAVY
      - One ACT decides a whole heavy period. A benign port with a fifth of
-       the sub-bank's ACTs takes that spill about one time in five, and the
-       rule says nothing for fresh HEAVY, fail-closed and LIGHT count
-       triggers.
+       the sub-bank's spills takes that spill about one time in five.
    * - Q3
      - the majority port of the bank's demand ACTs, kept in ``lh_mit``
-     - Covers row conflicts, which act per bank, and needs no change to
-       ``lh_rh``. An attacker on one sub-bank of a bank that a benign port
-       streams through could still be outvoted there, and ``lh_mit`` would
-       need the port of every demand ACT as a new input.
+     - Needs the port of every demand ACT as a new input of ``lh_mit``, and
+       has the weakness R1 at bank scale.
    * - Q4
-     - the majority port of the sub-bank's demand ACTs, a vote per sub-bank
-       in ``lh_rh`` stage C (chosen)
-     - Follows the unit that decides counting, spills and mode. Every mode
-       is covered, because the vote does not depend on why the trigger was
-       raised. The lead saturates at 7, so a port that stops loading a
-       sub-bank loses it within eight ACTs of the new majority. Cost: 5
-       flops per sub-bank (1,280 in the full build) and a 256-way read
-       beside the age flops, read and written in the same stage. The
-       reverse case remains: a port that makes fewer demand ACTs in a
-       sub-bank than another port has its triggers there charged to the
-       other. The holder of the vote makes more of the sub-bank's demand
-       ACTs than the rest together, so under sampling it is charged for at
-       most about twice the triggers of its own ACTs. No test measures
-       this case.
+     - the majority port of the sub-bank's demand ACTs, for every trigger
+     - Charges the attacker in the reported case, but see R1 to R3.
+   * - R1
+     - Q4, an attacker paced below the benign port
+     - An attacker that keeps 28 rows of the benign port's sub-bank in turn
+       with about one read in flight makes the sub-bank HEAVY with fewer
+       ACTs than the benign port. Its ACTs and the benign port's alternate,
+       the lead of 7 never moves, and the benign port is charged for both
+       ports' samples, about twice its own charge, while the attacker pays
+       nothing. Estimated at 55% to 60% kept in the test configuration.
+   * - R2
+     - Q4 after fresh HEAVY and in fail-closed operation
+     - No port caused that sampling, and the vote moves the minority
+       ports' samples onto the busiest port.
+   * - R3
+     - Q4, count triggers
+     - A count trigger needs at least T - L hits of the row itself, so the
+       port of the raising ACT is exact and Q4 is not.
+   * - R4
+     - text of Q4
+     - A claim that a port with more than half of the ACTs holds the vote
+       was false under the saturating lead, and the vote's behaviour in a
+       cycle with ``clear_all`` was stated two ways.
+   * - Q5
+     - count triggers to the raising ACT's port, sampled triggers to a vote
+       of the demand ACTs that miss a full table (chosen)
+     - Spills are what make a sub-bank HEAVY. In the cases above the
+       attacker's rows miss the full table and a benign row that is used
+       often stays in it, so the attacker pays for the sampling in its
+       sub-bank, paced or not. The vote restarts at every event that makes
+       the sub-banks fresh HEAVY, and with no vote a sample is charged to
+       its own ACT's port, which settles R2. To move the vote, an attacker
+       would have to evict the benign row with spills of its own first.
+       Cost: 5 flops per sub-bank beside the age flops, read and written
+       in stage C. Scrub reads count as port 0, so their rare spills vote
+       for port 0. No test measures R1 or R2 under Q5.

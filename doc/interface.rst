@@ -1358,25 +1358,37 @@ which the sub-banks retire through OVERLAP as usual.
 Metering
 ~~~~~~~~
 
-Defense work is charged to the port that loads the sub-bank, not to the
-request whose ACT happened to raise the trigger. Each sub-bank keeps a charge
-vote of a port P and a lead N from 0 to 7, both 0 at reset. Every demand ACT
-updates the vote of its sub-bank in issue order, before its trigger is
-decided. An ACT of port P raises N by one (N stays at 7), an ACT of another
-port lowers N by one while N is above 0, and at N = 0 an ACT of another port
-makes that port P with N = 1. Mitigation ACTs leave the vote unchanged, and
-window boundaries, fresh states, applies and self-refresh keep it. A trigger
-raised by a demand ACT, by count or by sample, in any mode and while the
-tracker has failed closed, gives its entry the P of its sub-bank after that
-ACT's update, and every mitigation ACT of the entry is charged to that port.
+Defense work is charged to the port that caused it. A count trigger is
+charged to the port of the demand ACT that raised it, because a row reaches T
+only through at least T - L ACTs of its own. A sampled trigger is charged to
+the port that has been making the sub-bank's spills, because spills make a
+sub-bank HEAVY and sampling is the cost of HEAVY mode. The port of a demand
+ACT is the port of the request that the row picker activated for, and a scrub
+read counts as port 0.
 
-A port with more than half of a sub-bank's demand ACTs from any point on holds
-the vote after them, and after a change of majority the new port takes the
-vote within eight of its ACTs net of the others'. A benign row in a sub-bank
-that another port attacks is sampled because the attacker's spills made the
-sub-bank HEAVY, and is activated again because the attacker's ACTs close it,
-so its triggers are charged to the attacker. A port alone in its sub-banks is
-charged for its own triggers.
+Each sub-bank keeps a spill vote of a port P and a lead N from 0 to 7. A
+demand ACT whose row misses a full table (a spill, or in HEAVY mode the same
+miss, which leaves S unchanged) updates the vote of its sub-bank before its
+trigger is decided. An ACT of port P raises N by one, and N stays at 7. An
+ACT of another port lowers N by one while N is above 0, and at N = 0 makes
+its own port P with N = 1. A sampled trigger that is not also a count trigger
+is charged to P after that update if N is above 0, and to the port of its own
+ACT if N is 0. The entry of a trigger keeps that port, and every mitigation
+ACT of the entry is charged to it. A trigger raised by a mitigation ACT takes
+no entry and charges nothing.
+
+Reset sets N to 0 in every sub-bank. Every event that makes every sub-bank of
+a subchannel fresh HEAVY (see `Fresh and lost state`_, and also a refused
+apply and a configuration parity error) sets N to 0 in those sub-banks. It
+wins over the update of an ACT in its cycle, and the trigger of that ACT
+keeps the port it was given. Window boundaries, a parity error in one
+sub-bank's stored state, the other applies and mitigation ACTs leave the
+vote unchanged.
+
+In a sub-bank under a many-sided attack the attacker's rows miss the full
+table, while a benign row that is used often keeps its entry, so the benign
+port's sampled ACTs are charged to the attacker, also when the attacker's
+ACTs close the benign row and it is activated again.
 
 Each port has a charge counter that clears at the start of every metering interval of
 ``METER_IVL`` cycles. While ``METER_BUDGET`` is not zero, a port whose charge
